@@ -1,0 +1,41 @@
+# Fumitory-MCC build, lint and test entry points
+SHELL := /bin/bash
+BUILD ?= build
+PYTHON ?= python3
+VERILATOR ?= verilator
+JOBS ?= 2
+
+RTL_F := rtl/fm.f
+LINT_WAIVERS := lint/verilator_waivers.vlt
+BUILDS := large small
+build_param_large :=
+build_param_small := -GSMALL=1
+slang_param_large :=
+slang_param_small := -G SMALL=1
+
+TEST_TARGETS :=
+UNIT_TARGETS :=
+
+.PHONY: all lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+include $(sort $(wildcard mk/*.mk))
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_F) --top-module fm_top $(build_param_$*)
+	slang --quiet -F $(RTL_F) --top fm_top $(slang_param_$*)
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top $(slang_param_$*); tee -o $(BUILD)/elab/$*.check.log -s script syn/elab_checks.ys"
+
+test: $(TEST_TARGETS)
+	@echo "test: all $(words $(TEST_TARGETS)) suites passed"
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,111 @@
+// Fumitory-MCC transaction-level reference model, C interface
+#ifndef FM_MODEL_H
+#define FM_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define FM_VLEN_MAX 256
+#define FM_VREG_WORDS (FM_VLEN_MAX / 32)
+#define FM_MAX_VREG_WRITES 8
+#define FM_MAX_STORES (FM_VLEN_MAX * 8 / 8)
+
+typedef struct fm_model fm_model_t;
+
+typedef struct {
+  unsigned clusters;
+  unsigned cores_per_cluster;
+  unsigned vlen;
+  uint32_t tcdm_bytes;
+  uint32_t tcdm_banks;
+  uint32_t l2_bytes;
+  uint32_t boot_address;
+  // Descriptors complete at launch when set. Otherwise the harness retires
+  // them with fm_model_dma_retire when the design reports a completion.
+  int dma_immediate;
+} fm_model_config_t;
+
+typedef enum {
+  FM_BUILD_LARGE = 0,
+  FM_BUILD_SMALL = 1
+} fm_build_t;
+
+typedef enum {
+  FM_STEP_COMMIT = 0,
+  FM_STEP_TRAP = 1,
+  FM_STEP_INTERRUPT = 2,
+  FM_STEP_STALLED = 3,
+  FM_STEP_FINISHED = 4,
+  FM_STEP_HALTED = 5
+} fm_step_status_t;
+
+typedef struct {
+  uint32_t address;
+  uint32_t data;
+  uint32_t size;
+} fm_store_t;
+
+typedef struct {
+  fm_step_status_t status;
+  uint32_t hart;
+  uint32_t priv;
+  uint32_t pc;
+  uint32_t insn;
+  uint32_t insn_length;
+  int rd;
+  uint32_t rd_value;
+  uint32_t vreg_count;
+  uint32_t vreg_index[FM_MAX_VREG_WRITES];
+  uint32_t vreg_data[FM_MAX_VREG_WRITES][FM_VREG_WORDS];
+  uint32_t store_count;
+  fm_store_t stores[FM_MAX_STORES];
+  uint32_t cause;
+  uint32_t tval;
+  uint32_t vstart;
+} fm_commit_t;
+
+void fm_model_default_config(fm_build_t build, fm_model_config_t *config);
+fm_model_t *fm_model_create(const fm_model_config_t *config);
+void fm_model_destroy(fm_model_t *model);
+
+// Memory image
+int fm_model_load_elf(fm_model_t *model, const char *path, uint32_t *entry);
+int fm_model_read_memory(fm_model_t *model, uint32_t address, void *data, size_t length);
+int fm_model_write_memory(fm_model_t *model, uint32_t address, const void *data, size_t length);
+
+// Harts
+unsigned fm_model_hart_count(const fm_model_t *model);
+void fm_model_reset_hart(fm_model_t *model, unsigned hart, uint32_t pc);
+void fm_model_set_fetch_enable(fm_model_t *model, unsigned hart, int enable);
+fm_step_status_t fm_model_step(fm_model_t *model, unsigned hart, fm_commit_t *commit);
+uint32_t fm_model_read_xreg(const fm_model_t *model, unsigned hart, unsigned index);
+uint32_t fm_model_read_pc(const fm_model_t *model, unsigned hart);
+int fm_model_read_csr(fm_model_t *model, unsigned hart, unsigned csr, uint32_t *value);
+
+// Interrupt lines, as mip bit numbers (3 software, 7 timer, 11 external, 16 and up local)
+void fm_model_set_interrupt(fm_model_t *model, unsigned hart, unsigned bit, int level);
+
+// Host side
+void fm_model_host_doorbell(fm_model_t *model, unsigned cluster, uint32_t value);
+uint32_t fm_model_host_interrupts(const fm_model_t *model);
+
+// DMA completion in lockstep mode
+int fm_model_dma_retire(fm_model_t *model, unsigned cluster);
+unsigned fm_model_dma_pending(const fm_model_t *model, unsigned cluster);
+
+// Test end
+int fm_model_finished(const fm_model_t *model, uint32_t *exit_code);
+
+// One line of the commit log, without newline. Returns the length written.
+size_t fm_model_format_commit(const fm_model_t *model, const fm_commit_t *commit, char *text,
+                              size_t capacity);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

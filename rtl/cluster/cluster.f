@@ -1,0 +1,5 @@
+fm_tcdm.sv
+fm_dma.sv
+fm_ebp.sv
+fm_ni.sv
+fm_cluster.sv

@@ -1,0 +1,6 @@
+../pkg/fm_pkg.sv
+fm_clock_gate.sv
+fm_sram_1rw.sv
+fm_regfile_1r1w.sv
+fm_fifo.sv
+fm_rr_arbiter.sv

@@ -1,0 +1,2 @@
+fm_vector.sv
+fm_nlu.sv
