@@ -293,10 +293,10 @@ package fm_pkg;
 
   // Head flit
   //
-  // Bits 127:106 are reserved and zero. A single-word packet carries its data
+  // Bits 127:107 are reserved and zero. A single-word packet carries its data
   // in the head flit and has no data flits. A burst has one data flit per beat.
   typedef struct packed {
-    logic [21:0] reserved;
+    logic [20:0] reserved;
     node_t       dst;
     node_t       src;
     requester_e  requester;
