@@ -16,9 +16,12 @@ slang_param_small := -G SMALL=1
 TEST_TARGETS :=
 UNIT_TARGETS :=
 
-.PHONY: all lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
+
+# The test command of the README, run by continuous integration
+ci: lint elab test
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -32,10 +35,16 @@ elab: $(addprefix elab-,$(BUILDS))
 
 elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top $(slang_param_$*); tee -o $(BUILD)/elab/$*.check.log -s script syn/elab_checks.ys"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); script syn/elab_checks.ys"
 
 test: $(TEST_TARGETS)
 	@echo "test: all $(words $(TEST_TARGETS)) suites passed"
 
 clean:
 	rm -rf $(BUILD)
+
+# One-line RTL faults of the units whose own tests pass, from the committed table
+MUTANT_UNITS ?=
+mutants:
+	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit enabled"; exit 1; fi
+	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) $(MUTANT_UNITS)

@@ -1,0 +1,202 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no
+part in it, working concrete cases through it. A second review of the plan
+added the cases R-1 to R-4. Each row gives the failing case, how serious it
+is, the fix, and the test or run that covers it. The status column says
+whether that test exists and passes on the current RTL. The known-issues
+list in the README repeats every row that is not yet covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-1
+     - ``sw a,X; sw b,X; lw X`` with X in DRAM: AXI orders nothing across
+       IDs, so the load can return old data and X can end as ``a``. With X
+       in remote shared memory the serving network interface can grant the
+       accesses out of order on different word ports.
+     - serious
+     - The AXI bridge holds a read or write that overlaps an outstanding
+       write, and a write that overlaps an outstanding read. The serving
+       network interface picks its shared-memory port by address.
+     - ``make test-memtile`` (store, store, load to one DRAM word with IDs
+       completed out of order); top-level remote case in ``make test``
+     - open
+   * - DR-2
+     - A chained ``vse32`` and a later ``vle32`` of one hart to one word:
+       a lane of the load is granted before the lane of the store.
+     - serious
+     - A vector memory instruction that overlaps an older one still in the
+       load-store unit waits until all of the older one's requests are
+       granted.
+     - ``make test-vector`` (store then load and load then store under bank
+       contention)
+     - open
+   * - DR-3
+     - Remote vector load responses return out of order and would be
+       written in arrival order with the chaining count advanced.
+     - serious
+     - Remote element requests carry the element index as tag, responses
+       are put in place by it, and the chaining count moves only over the
+       contiguous completed prefix.
+     - ``make test-vector`` (out-of-order network responses chained into an
+       ALU instruction)
+     - open
+   * - DR-4
+     - A 256-element softmax sum formed at 16 bits overflows, and small
+       terms round to zero.
+     - serious
+     - ``vwredsum`` and ``vwredsumu`` are in the subset, and the reciprocal
+       takes a 32-bit scalar.
+     - ``make test-nlu-accuracy`` (all-equal row and one-dominant row
+       against float64)
+     - open
+   * - DR-5
+     - A barrier arrival store overtakes the hart's own queued vector
+       stores, so a released core reads a stale tile.
+     - serious
+     - FENCE waits for the hart's vector memory instructions and posted
+       stores. Software puts a FENCE before the arrival.
+     - Top-level four-core tile exchange in ``make test``
+     - open
+   * - DR-6
+     - A router gated while it is owed credits never counts the returning
+       credit, and the VC stalls for good.
+     - serious
+     - A router and the network interface's injection side stay clocked
+       while owed a credit or while a credit arrives.
+     - ``make test-router`` (isolated single-flit packets with gating) and
+       the credit-conservation assertion
+     - open
+   * - DR-7
+     - A cluster reset in mid-burst leaves a packet without its tail, a cut
+       off remote read is never answered, and a stale refill matches a new
+       tag.
+     - serious
+     - The network interface pads started packets, answers cut-off and new
+       requests with error responses, and discards stale responses by epoch
+       and by counting (see R-3).
+     - Top-level ``ndmreset`` cases in ``make test``
+     - open
+   * - DR-8
+     - ``vlse32`` with base ``0x1000_0000``, stride 2, vl 3 passes a
+       first-and-last check with a misaligned middle element. A stride of
+       ``0x8000_0000`` wraps. A load from a stopped cluster fails late.
+     - serious
+     - The fast path needs an aligned base, a stride that is a multiple of
+       the element size, no overflow and a range in the local shared memory
+       and one PMP region. Everything else is serialized, and an error
+       response is a fault of its element.
+     - ``make test-core`` (three directed traps with vstart checked)
+     - open
+   * - DR-9
+     - The Q-channel drain waits for wait loads that only a wake completes,
+       a wake during the drain is lost on deny, and a halt of a core at a
+       barrier never completes.
+     - serious
+     - Wait loads do not count for the drain, event status is sticky, and a
+       halt request or enabled interrupt cancels a wait load.
+     - ``make test-ebp`` (wait cancel); Q-channel cases in ``make test``
+     - open
+   * - DR-10
+     - A cluster held in reset with its clocks gated never sees the
+       synchronous reset and resumes from its old state.
+     - serious
+     - The reset is asserted with clocks running before they are gated, and
+       clocks run a cycle before the reset is released.
+     - Top-level stop, rewrite boot code, restart in ``make test``
+     - open
+   * - DR-11
+     - The strided range check in one stage needs a 16x16 multiply and a
+       32-bit compare in 2.5 ns.
+     - serious
+     - The product goes through the core's multiplier in execute, the
+       compares are in the memory stage, the decision at write-back.
+     - ``make synth`` timing of the core
+     - open
+   * - DR-12
+     - The small build cannot reach the softmax cycle target.
+     - minor
+     - The targets are held on the large build. The small build's figures
+       are reported.
+     - Softmax measurement on the large build in ``make test``
+     - open
+   * - DR-13
+     - Always-on activity counters use most of the gating allowance.
+     - minor
+     - Each counter is clocked by its own unit's enable.
+     - Gating measurement in ``make test``
+     - open
+   * - DR-14
+     - Reloading B for every dot product caps the GEMM at 67%.
+     - minor
+     - The kernel reuses B across eight rows with eight accumulators.
+     - GEMM measurement in ``make test``
+     - open
+   * - DR-15
+     - Both ways' tags in one RAM word let one refill rewrite the other
+       way's tag.
+     - minor
+     - Tags are flops, one array per way.
+     - ``make test-icache`` (two cores missing into one set)
+     - open
+   * - DR-16
+     - ``vse32 (a0); lw (a0)`` with the store in write-back while the load
+       is in the memory stage.
+     - minor
+     - The overlap check covers vector memory instructions from the memory
+       stage on.
+     - ``make test-core`` (the sequence back to back)
+     - open
+   * - DR-17
+     - A 16-beat read response is 17 flits, so DMA reads reach 16/17 of
+       the AXI rate.
+     - minor
+     - None needed. No target depends on it.
+     - DMA throughput measurement in ``make test``
+     - open
+   * - R-1
+     - ``vsoxei32`` with equal indices: lanes 0 and 1 meet on one bank,
+       the arbiter favours lane 1, and element 0 is written last.
+     - serious
+     - Ordered indexed stores issue an element only after every earlier
+       element has been granted.
+     - ``make test-vector`` (ordered indexed store with equal indices)
+     - open
+   * - R-2
+     - A core in WFI with vector work still queued, or with a posted store
+       whose error arrives during the drain, is stopped by the Q-channel.
+     - serious
+     - Vector queues, pipes and load-store units count for the drain, and
+       any wake cause, interrupts and halt requests included, turns the
+       answer into a deny.
+     - Q-channel cases in ``make test``
+     - open
+   * - R-3
+     - Two quick cluster resets flip the epoch bit back, so a refill from
+       before the first reset matches a new request.
+     - serious
+     - The network interface counts outstanding requests across resets and
+       holds the cluster reset until every earlier response has been
+       absorbed.
+     - ``make model`` (mesh protocol model) and a top-level double
+       ``ndmreset`` case in ``make test``
+     - open
+   * - R-4
+     - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
+       was written: the restart uses element 5's data as its index.
+     - serious
+     - A serialized indexed load whose destination overlaps its index
+       register issues one lane group at a time, buffers its responses and
+       writes only the elements before the first error.
+     - ``make test-vector`` (overlapping indexed load with an error
+       response)
+     - open

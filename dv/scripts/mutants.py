@@ -1,0 +1,220 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants."""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
+TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+
+# Units, their RTL files and the test that must catch their mutants
+UNITS = {
+    "core": (["rtl/core"], "test-core"),
+    "icache": (["rtl/icache"], "test-icache"),
+    "vector": (["rtl/vector/fm_v"], "test-vector"),
+    "nlu": (["rtl/vector/fm_nlu"], "test-nlu"),
+    "tcdm": (["rtl/cluster/fm_tcdm"], "test-tcdm"),
+    "dma": (["rtl/cluster/fm_dma"], "test-dma"),
+    "ebp": (["rtl/cluster/fm_ebp"], "test-ebp"),
+    "router": (["rtl/mesh/fm_router"], "test-router"),
+    "memtile": (["rtl/memtile"], "test-memtile"),
+}
+
+# Fault operators, tried in this order on the drawn line
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"(?<=\S) \+ (?=\S)", " - "),
+    (r"(?<=\S) - (?=\S)", " + "),
+    (r"(?<![<>=!]) >= ", " > "),
+    (r"(?<![<>=!-]) > ", " >= "),
+    (r"<<", ">>"),
+    (r">>", "<<"),
+    (r"(?<![&|])&(?![&|])", "|"),
+    (r"(?<![&|])\|(?![&|])", "&"),
+    (r"\^", "|"),
+    (r"!(?!=)", ""),
+]
+
+CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|gnt|grant|req|stall|busy|full|empty|"
+                           r"count|credit|head|tail|last|done|fault|err)\w*", re.IGNORECASE)
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|parameter|localparam|typedef|input|output|"
+                  r"logic|genvar|function|endfunction|assert|assume|cover|property|endproperty|"
+                  r"\$|initial|end\b|begin\b|default\b)")
+
+
+def unit_files(unit):
+    prefixes, _ = UNITS[unit]
+    files = []
+    for prefix in prefixes:
+        folder = os.path.dirname(prefix) if not os.path.isdir(os.path.join(ROOT, prefix)) else prefix
+        stem = os.path.basename(prefix) if folder != prefix else ""
+        for name in sorted(os.listdir(os.path.join(ROOT, folder))):
+            if name.endswith(".sv") and name.startswith(stem):
+                files.append(os.path.join(folder, name))
+    return files
+
+
+def candidate_lines(path):
+    """Lines of logic outside assertion blocks that an operator applies to."""
+    lines = []
+    in_checks = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            if text.strip().startswith("`ifndef SYNTHESIS"):
+                in_checks = True
+            if in_checks:
+                if text.strip().startswith("`endif"):
+                    in_checks = False
+                continue
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code):
+                continue
+            if any(apply_operator(code, op)[0] for op in OPERATORS):
+                lines.append((number, code))
+    return lines
+
+
+def apply_operator(code, operator):
+    pattern, replacement = operator
+    # Never touch the non-blocking assignment itself
+    head, sep, tail = code.partition("<=")
+    if sep and re.match(r"^\s*[\w\[\]\.:]+\s*$", head):
+        new_tail, count = re.subn(pattern, replacement, tail, count=1)
+        return (count > 0), head + sep + new_tail
+    new_code, count = re.subn(pattern, replacement, code, count=1)
+    return (count > 0), new_code
+
+
+def shuffled(items):
+    """Order items with shuf and a fixed random source."""
+    # Fixed random source: the AES keystream of a fixed passphrase, as the shuf manual suggests
+    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    os.makedirs(os.path.dirname(source), exist_ok=True)
+    if not os.path.exists(source):
+        subprocess.run("openssl enc -aes-256-ctr -pass pass:fumitory-mcc -nosalt -pbkdf2 "
+                       "</dev/zero 2>/dev/null | head -c 1048576 > " + source, shell=True,
+                       check=True)
+    text = "\n".join(items) + "\n"
+    result = subprocess.run(["shuf", "--random-source=" + source], input=text, text=True,
+                            capture_output=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def draw(args):
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    next_id = max([int(row["id"][1:]) for row in rows], default=0) + 1
+    for unit in args.units:
+        control, data = [], []
+        for path in unit_files(unit):
+            for number, code in candidate_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                key = f"{path}:{number}"
+                (control if CONTROL_WORDS.search(code) else data).append(key)
+        picked = shuffled(control)[:args.control] + shuffled(data)[:args.data]
+        for key in picked:
+            path, number = key.rsplit(":", 1)
+            with open(os.path.join(ROOT, path)) as handle:
+                text = handle.readlines()[int(number) - 1].rstrip("\n")
+            code = text.split("//")[0].rstrip()
+            operators = shuffled([str(index) for index in range(len(OPERATORS))])
+            for index in operators:
+                changed, new_code = apply_operator(code, OPERATORS[int(index)])
+                if changed:
+                    break
+            kind = "control" if CONTROL_WORDS.search(code) else "data"
+            rows.append({"id": f"M{next_id:02d}", "unit": unit, "file": path, "line": number,
+                         "kind": kind, "old": code.strip(), "new": new_code.strip(),
+                         "test": UNITS[unit][1]})
+            next_id += 1
+    write_table(rows)
+    print(f"mutants: table has {len(rows)} rows")
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    work = os.path.join(ROOT, args.build, "mutants")
+    killed, survived, broken = [], [], []
+    for row in rows:
+        copy = os.path.join(work, row["id"])
+        shutil.rmtree(copy, ignore_errors=True)
+        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+        path = os.path.join(copy, row["file"])
+        with open(path) as handle:
+            lines = handle.readlines()
+        number = int(row["line"]) - 1
+        original = lines[number]
+        if row["old"] not in original:
+            print(f"{row['id']}: line is gone, {row['file']}:{row['line']}")
+            broken.append(row["id"])
+            continue
+        lines[number] = original.replace(row["old"], row["new"], 1)
+        with open(path, "w") as handle:
+            handle.writelines(lines)
+        log = os.path.join(work, row["id"] + ".log")
+        lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                               "-F", "rtl/fm.f", "--top-module", "fm_top"], cwd=copy,
+                              capture_output=True, text=True)
+        if lint.returncode != 0:
+            print(f"{row['id']}: does not build")
+            broken.append(row["id"])
+            continue
+        with open(log, "w") as handle:
+            result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={args.build}"],
+                                    stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=args.timeout)
+        verdict = "killed" if result.returncode != 0 else "survived"
+        (killed if result.returncode != 0 else survived).append(row["id"])
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+        shutil.rmtree(copy, ignore_errors=True)
+    print(f"mutants: {len(killed)} passed, {len(survived) + len(broken)} failed")
+    return 0 if not survived and not broken else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--control", type=int, default=2)
+    draw_parser.add_argument("--data", type=int, default=2)
+    draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
