@@ -623,7 +623,7 @@ OP-V.
      - Inverse square root of ``vs2[i]``.
    * - ``010011``
      - ``vrsqrtmul.vx``
-     - see NLU
+     - 16
      - ``vs2[i]`` times the inverse square root of ``x[rs1]``.
    * - ``010100``
      - ``vgelu.v``
@@ -632,6 +632,803 @@ OP-V.
 
 A custom instruction executed with another SEW than its table entry raises
 an illegal-instruction exception.
+
+Non-linear unit
+---------------
+
+Every lane has one non-linear unit (NLU). It takes one element per cycle and returns the result ``NLU_LATENCY`` (8) cycles later. It computes exponentials, reciprocals, inverse square roots and GELU with table lookups, small multiplies, shifts and adds, and has no divider. Every result is an exact integer function of the inputs. The C++ model (``fm_nlu_op`` in ``dv/model/fm_nlu_model.h``) computes the same integers, and the RTL must match it bit for bit.
+
+The constants below are written by ``dv/scripts/gen_nlu_tables.py`` into ``rtl/pkg/fm_nlu_tables_pkg.sv`` and ``dv/model/fm_nlu_tables.h``. Both files hold the same numbers, and neither is edited by hand.
+
+Instructions and formats
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The NLU instructions use the custom-0 encoding of the vector instructions. They are element-wise, so masking, tail handling and ``vstart`` follow the ordinary RVV rules. Each instruction has one element width. If ``vtype.vsew`` differs from it, the instruction raises an illegal-instruction exception. A scalar operand is read from all 32 bits of ``x[rs1]`` unless the table says otherwise. The unit takes the vs2 element and the scalar as 32-bit words and returns a 32-bit word. A 16-bit result is placed in bits 15:0, and bits 31:16 are zero. The model function ``fm_nlu_op(funct6, vs2_elem, scalar)`` has the same form, and the testbench calls it through DPI-C.
+
+A format QI.F is a signed two's complement number with I integer bits and F fraction bits (sign bit not counted), and UQI.F is unsigned. A Q7.8 code of 0xFF00 is -1.0, for example.
+
+.. list-table:: NLU instructions
+   :header-rows: 1
+
+   * - funct6
+     - Instruction
+     - SEW
+     - vs2 element
+     - Scalar
+     - Result element
+   * - 010000
+     - ``vexp.vx vd, vs2, rs1``
+     - 16
+     - x, Q7.8
+     - max, Q7.8 in ``x[rs1][15:0]``
+     - exp(x - max), UQ1.15
+   * - 010001
+     - ``vrecmul.vx vd, vs2, rs1``
+     - 16
+     - v, unsigned 16 bits
+     - sum, unsigned 32 bits
+     - v / sum, UQ1.15
+   * - 010010
+     - ``vrsqrt.v vd, vs2``
+     - 32
+     - v, UQ16.16
+     - none
+     - 1 / sqrt(v), UQ8.24
+   * - 010011
+     - ``vrsqrtmul.vx vd, vs2, rs1``
+     - 16
+     - x, Q7.8
+     - var, UQ16.16
+     - x / sqrt(var), Q5.10
+   * - 010100
+     - ``vgelu.v vd, vs2``
+     - 16
+     - x, Q3.12
+     - none
+     - GELU(x), Q3.12
+
+A softmax row of Q7.8 values is computed as follows. We find the row maximum with ``vredmax.vs``, form the exponentials with ``vexp.vx``, add them with ``vwredsumu.vs`` into a 32-bit sum, and scale them with ``vrecmul.vx``. Because ``vexp.vx`` and the sum share the binary point of UQ1.15, ``vrecmul.vx`` returns the probabilities in UQ1.15. A row of 256 elements has a sum of at most 256 x 0xFFFF, which fits in 32 bits. For LayerNorm on Q7.8 values, the variance of the centred row is naturally UQ16.16 (a Q7.8 square has 16 fraction bits), and ``vrsqrtmul.vx`` returns the normalized row in Q5.10. Q5.10 holds any normalized element of a row of up to 1024 elements, because no element can lie more than sqrt(n - 1) standard deviations from the mean.
+
+Conventions
+~~~~~~~~~~~
+
+The steps below give every intermediate value with its width. A product is always exact. ``a >> s`` on an unsigned value is a logical shift, and ``a >>> s`` on a signed value is an arithmetic shift, which rounds toward minus infinity. Where a step rounds, it rounds half up: it adds ``2^(s-1)`` and then shifts right by ``s``, in a sum that is wide enough not to overflow. Saturation clamps to the range of the result format. ``lod(a)`` is the position of the leading one of a nonzero 32-bit value (0 to 31).
+
+Interpolated tables
+~~~~~~~~~~~~~~~~~~~
+
+The NLU has two tables of 64 entries, one for the reciprocal and one for the inverse square root. Each entry holds a 16-bit value and a 16-bit slope. A lookup takes a 6-bit index and a 16-bit position ``t`` inside the segment (``t / 2^16`` in [0, 1)), and returns the 16-bit mantissa::
+
+   m = VALUE[index] - ((SLOPE[index] * t) >> 22)
+
+The product is a 32-bit unsigned value, and ``m`` never underflows. The slope is the drop of the function across one segment, in units of 2^-22. The value is the function at the start of the segment in units of 2^-16, moved so that the error is balanced across the segment.
+
+.. list-table:: Table segments
+   :header-rows: 1
+
+   * - Table
+     - Index
+     - Segment of the mantissa M
+     - Approximates
+   * - ``NLU_RECIP_*``
+     - i = 0 to 63
+     - [1 + i/64, 1 + (i+1)/64)
+     - 2^16 / M
+   * - ``NLU_RSQRT_*``
+     - i = 0 to 31
+     - [1 + i/32, 1 + (i+1)/32)
+     - 2^16 / sqrt(M)
+   * - ``NLU_RSQRT_*``
+     - i = 32 to 63
+     - [2 + (i-32)/16, 2 + (i-31)/16)
+     - 2^16 / sqrt(M)
+
+The generator fits each segment in integer arithmetic. It tries the rounded chord slope and its neighbours, evaluates the formula above for all 65536 values of ``t``, puts the value midway between the largest and smallest residual, and keeps the pair with the smallest worst error. The worst error is 2.9 LSB of 2^-16 for the reciprocal and 3.8 LSB for the inverse square root, so the mantissas are good to about 2^-13 relative. Every value is below 2^16, so the mantissa of 1.0 is 0xFFFE (reciprocal) or 0xFFFD (inverse square root), never 0x10000. The full tables are listed at the end of this section.
+
+Exponential
+~~~~~~~~~~~
+
+``vexp.vx`` computes exp(d) with d = x - max. It reduces the argument to d = k ln 2 + r with an integer k and r in [0, ln 2), evaluates the [2,2] Pade approximant (12 + 6r + r^2) / (12 - 6r + r^2) of exp(r), and scales the result by 2^k. Because r lies in [0, ln 2), the denominator lies in [8.32, 12], so one eighth of it is a mantissa in [1.04, 1.5], and the reciprocal table supplies its inverse without a leading-one search.
+
+.. list-table:: vexp.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``d = sat16(x - max)``, from a 17-bit difference
+     - signed 16 bits, Q7.8
+   * - 2
+     - ``y = d * NLU_EXP_LOG2E`` (23637, log2 e in UQ1.14)
+     - signed 32 bits, Q9.22
+   * - 3
+     - ``k = y >>> 22``, ``u = y[21:6]``
+     - k signed in [-185, 184], u UQ0.16
+   * - 4
+     - ``r = (u * NLU_EXP_LN2) >> 16`` (45426, ln 2 in UQ0.16)
+     - UQ0.16, at most 45425
+   * - 5
+     - ``q = (r * r) >> 16``
+     - UQ0.16
+   * - 6
+     - ``n = 786432 + 6r + q`` and ``den = 786432 - 6r + q`` (786432 is 12.0)
+     - n 21 bits, den 20 bits, both with 16 fraction bits
+   * - 7
+     - ``index = den[18:13]``, ``t = {den[12:0], 3'b000}``, ``rec`` from the reciprocal table
+     - UQ0.16, about 8 / den
+   * - 8
+     - ``e = (n >> 5) * rec``
+     - unsigned 32 bits, 8 exp(r) in UQ5.27
+   * - 9
+     - If ``k >= 1``, the result is 0xFFFF. Otherwise ``s = 15 - k``. If ``s > 32``, the result is 0. Otherwise the result is ``(e + 2^(s-1)) >> s`` from a 33-bit sum, saturated to 0xFFFF
+     - UQ1.15
+
+The denominator always has its leading one in bit 19 (it lies between 545370 and 786432), so step 7 takes the index from fixed bits. Step 9 can only saturate for k = 0, which happens for d of 0 to 177 codes. For example, d = 0 gives exactly 0x8000, d = -1.0 (0xFF00) gives 12055 (exp(-1) x 2^15 = 12054.7), and every d at or above 178 codes (0.695) gives 0xFFFF. The smallest d that gives a nonzero result is -2839 (-11.09). A maximum that is not the row maximum gives d > 0 and values up to 0xFFFF, which is why the result format has an integer bit.
+
+Reciprocal multiply
+~~~~~~~~~~~~~~~~~~~
+
+``vrecmul.vx`` computes v x 2^15 / sum. The divisor is scaled into [1, 2) by its leading one, the reciprocal table gives the mantissa, and one multiply and one rounding shift give the result. The scaling is repeated for every element, so the result does not depend on which element came first.
+
+.. list-table:: vrecmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``sum == 0``, the result is 0xFFFF. Otherwise ``p = lod(sum)`` and ``w = sum << (31 - p)``
+     - p in [0, 31], w unsigned 32 bits with bit 31 set
+   * - 2
+     - ``index = w[30:25]``, ``t = w[24:9]``, ``rec`` from the reciprocal table
+     - UQ0.16, about 2^(16+p) / sum
+   * - 3
+     - ``prod = v * rec``
+     - unsigned 32 bits
+   * - 4
+     - ``(prod + 2^p) >> (p + 1)`` from a 33-bit sum, saturated to 0xFFFF
+     - UQ1.15
+
+For example, the all-equal row of 256 elements has v = 0x8000 and sum = 0x0080_0000, and every element gives 128 (1/256). A row whose sum equals v gives 0x7FFF, because the table value for a mantissa of 1.0 is 0xFFFE.
+
+Inverse square root
+~~~~~~~~~~~~~~~~~~~
+
+``vrsqrt.v`` computes 1 / sqrt(v) for v in UQ16.16. With p = lod(v), v = 2^(p-16) x M, and the parity of p decides whether the mantissa is taken in [1, 2) or, with one more bit, in [2, 4), so that the remaining power of two has an even exponent and its square root is a shift.
+
+.. list-table:: vrsqrt.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``v == 0``, the result is 0xFFFF_FFFF. Otherwise ``p = lod(v)`` and ``w = v << (31 - p)``
+     - p in [0, 31]
+   * - 2
+     - ``index = {p[0], w[30:26]}``, ``t = w[25:10]``, ``rs`` from the inverse square root table
+     - UQ0.16
+   * - 3
+     - ``rs << (16 - (p >> 1))``
+     - UQ8.24, shift 1 to 16
+
+The result never overflows because ``rs`` is below 2^16. v = 1.0 (0x0001_0000) gives 0x00FF_FD00, the smallest input 2^-16 gives 0xFFFD_0000 (255.99 for the exact 256), and an input with its leading one in bit 31 gives a result near 2^-8 with 16 significant bits (0x0001_6A04 for 0x8000_0000).
+
+LayerNorm multiply
+~~~~~~~~~~~~~~~~~~
+
+``vrsqrtmul.vx`` multiplies a centred Q7.8 element by 1 / sqrt(var) and returns Q5.10. It computes ``rs`` and ``p`` from ``var`` exactly as steps 1 and 2 of ``vrsqrt.v``.
+
+.. list-table:: vrsqrtmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``var == 0``, the result is 0x7FFF for x > 0, 0x8000 for x < 0 and 0 for x = 0. Otherwise ``p`` and ``rs`` as in ``vrsqrt.v``
+     - UQ0.16
+   * - 2
+     - ``prod = x * (rs >> 1)``, a signed 16 by 16 multiply with a positive second operand
+     - signed 32 bits
+   * - 3
+     - ``s = 5 + (p >> 1)``, ``(prod + 2^(s-1)) >>> s``, saturated to [-32768, 32767]
+     - Q5.10, s in [5, 20]
+
+A zero variance saturates because the true quotient is infinite for any nonzero x. A row that is all equal is centred to zeros, which still gives zeros. For example, x = 1.0 (0x0100) with var = 4.0 (0x0004_0000) gives 0.5 (0x0200).
+
+GELU
+~~~~
+
+``vgelu.v`` evaluates GELU(x) = x Phi(x) as seven linear pieces. Breakpoint B_i belongs to the segment on its right, so segment j is the number of breakpoints that are less than or equal to x. The slope and intercept of each segment are the minimax line over every Q3.12 code of the segment, found by linear programming in the generator and then rounded, so the error bound holds for every input and not only on average.
+
+.. list-table:: vgelu.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``j`` = number of ``NLU_GELU_BREAK[i] <= x``
+     - 0 to 6
+   * - 2
+     - ``prod = NLU_GELU_SLOPE[j] * x``
+     - signed 32 bits, Q5.26
+   * - 3
+     - ``acc = prod + NLU_GELU_INTERCEPT[j]``
+     - signed 32 bits, Q5.26
+   * - 4
+     - ``(acc + 2^13) >>> 14``, saturated to [-32768, 32767]
+     - Q3.12
+
+.. list-table:: GELU breakpoints
+   :header-rows: 1
+
+   * - i
+     - Breakpoint
+     - ``NLU_GELU_BREAK`` (Q3.12)
+   * - 0
+     - -3
+     - -12288
+   * - 1
+     - -2.1
+     - -8602 (-2.10010)
+   * - 2
+     - -0.75
+     - -3072
+   * - 3
+     - 0
+     - 0
+   * - 4
+     - 0.5
+     - 2048
+   * - 5
+     - 3
+     - 12288
+
+.. list-table:: GELU segments
+   :header-rows: 1
+
+   * - j
+     - Inputs (Q3.12 codes)
+     - ``NLU_GELU_SLOPE`` (Q1.14)
+     - ``NLU_GELU_INTERCEPT`` (Q5.26)
+     - Line
+     - Worst error
+   * - 0
+     - -32768 to -12289
+     - -13
+     - -325766
+     - -0.00079 x - 0.00485
+     - 0.0017
+   * - 1
+     - -12288 to -8603
+     - -609
+     - -7516522
+     - -0.03717 x - 0.11200
+     - 0.0037
+   * - 2
+     - -8602 to -3073
+     - -1646
+     - -16949044
+     - -0.10046 x - 0.25256
+     - 0.0073
+   * - 3
+     - -3072 to -1
+     - 3712
+     - -1606613
+     - 0.22656 x - 0.02394
+     - 0.0240
+   * - 4
+     - 0 to 2047
+     - 11328
+     - -777975
+     - 0.69141 x - 0.01159
+     - 0.0117
+   * - 5
+     - 2048 to 12287
+     - 17580
+     - -14181191
+     - 1.07300 x - 0.21132
+     - 0.0207
+   * - 6
+     - 12288 to 32767
+     - 16397
+     - -325857
+     - 1.00079 x - 0.00486
+     - 0.0017
+
+The extremes behave as follows. x = -8.0 (0x8000) gives 6 (0.0015), and every x from 7.9983 up to 0x7FFF gives 0x7FFF. The pieces do not meet exactly at the breakpoints. The largest step, between x = B_i - 2^-12 and x = B_i, is 0.017 at -0.75. For example, x = -2^-12 gives -98 (-0.0239) and x = 0 gives -47 (-0.0115).
+
+Pipeline
+~~~~~~~~
+
+We suggest the following split into ``NLU_LATENCY`` = 8 stages. Every operation takes all eight, so results leave in issue order. Each stage holds at most one 16x16 multiply, or an add chain of up to 32 bits, or a 64-entry table read. The two tables are read in stage 5 and interpolated in stage 6, and the product multiplier in stage 7 and the rounding shifter in stage 8 serve every operation except GELU, so an NLU has five multipliers in all.
+
+.. list-table:: Suggested stages
+   :header-rows: 1
+
+   * - Stage
+     - ``vexp.vx``
+     - ``vrecmul.vx``
+     - ``vrsqrt.v``, ``vrsqrtmul.vx``
+     - ``vgelu.v``
+   * - 1
+     - ``d = sat16(x - max)``
+     - zero test, ``lod``, normalize
+     - zero test, ``lod``, normalize
+     - segment compare, select slope and intercept
+   * - 2
+     - ``y = d * LOG2E`` (multiply)
+     - carry
+     - carry
+     - ``prod = slope * x`` (multiply)
+   * - 3
+     - ``r = u * LN2`` (multiply)
+     - carry
+     - carry
+     - ``acc = prod + intercept``
+   * - 4
+     - ``q = r * r`` (multiply), ``6r``
+     - carry
+     - carry
+     - carry
+   * - 5
+     - ``n``, ``den``, table read
+     - table read
+     - table read
+     - carry
+   * - 6
+     - interpolation multiply and subtract
+     - interpolation multiply and subtract
+     - interpolation multiply and subtract
+     - carry
+   * - 7
+     - ``(n >> 5) * rec`` (multiply)
+     - ``v * rec`` (multiply)
+     - ``x * (rs >> 1)`` (multiply, ``vrsqrtmul.vx`` only)
+     - carry
+   * - 8
+     - shift by ``15 - k``, round, saturate
+     - shift by ``p + 1``, round, saturate
+     - shift left, or shift by ``s``, round, saturate
+     - round, saturate
+
+Stage 6 holds a multiply followed by a 16-bit subtract, which is the longest path in the unit (about 2 ns of the 2.5 ns cycle at the slow corner). The subtract must come after the truncating shift, so it cannot be folded into the multiplier as a partial product without changing the result. Stages 2 to 4 are used by ``vexp.vx`` and ``vgelu.v`` only, and the other operations carry ``k``, ``p``, the zero flags and their operands through them. Carry registers of an operation that does not use a stage should hold their value, so that idle paths do not toggle.
+
+Special cases
+~~~~~~~~~~~~~
+
+.. list-table:: Special results
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - ``vexp.vx`` with x - max outside Q7.8
+     - The difference saturates to 0x8000 or 0x7FFF before the exponent, giving 0 or 0xFFFF
+   * - ``vexp.vx`` with d <= -2840 (below -11.09)
+     - 0
+   * - ``vexp.vx`` with d >= 178 (0.695 and above)
+     - 0xFFFF
+   * - ``vrecmul.vx`` with sum = 0
+     - 0xFFFF for every v, including v = 0
+   * - ``vrecmul.vx`` with v / sum >= 2
+     - 0xFFFF
+   * - ``vrsqrt.v`` with v = 0
+     - 0xFFFF_FFFF
+   * - ``vrsqrtmul.vx`` with var = 0
+     - 0x7FFF, 0x8000 or 0 by the sign of x
+   * - ``vrsqrtmul.vx`` with a quotient outside Q5.10
+     - Saturated to 0x7FFF or 0x8000
+   * - ``vgelu.v`` with x >= 7.9983
+     - 0x7FFF
+   * - ``vgelu.v`` with x = -8.0
+     - 6 (0.0015)
+
+Accuracy
+~~~~~~~~
+
+``make test-nlu-accuracy`` builds the C++ model into a shared library and compares it with float64 NumPy and ``scipy.special.erf``. It covers every input code of the 16-bit operations, every code of ``vrecmul.vx`` and ``vrsqrtmul.vx`` against a set of 32-bit scalars, a dense set of 32-bit inputs for ``vrsqrt.v`` (with 0, 1, every power of two and its neighbours, 2^32 - 1 and values with the leading one in bit 31), and softmax rows of 256 elements. The rows are random rows on fixed seeds, the all-equal row, one dominant element with the other 255 elements 5 to 7 below it, and rows whose spread exceeds the Q7.8 range. The reference for a softmax row is the float64 softmax of the same Q7.8 inputs. The check fails if any bound is exceeded or any step cannot run. The bounds on ``vexp.vx`` and ``vrecmul.vx`` alone are our shares of the softmax budget, and the bound on ``vrsqrtmul.vx`` is the inverse square root bound on top of half an output LSB.
+
+.. list-table:: Measured worst errors
+   :header-rows: 1
+
+   * - Check
+     - Measure
+     - Bound
+     - Worst
+     - At
+   * - ``vgelu.v``
+     - absolute, all inputs
+     - 0.03
+     - 2.40e-02
+     - x = -0.354980
+   * - ``vgelu.v`` breakpoints
+     - absolute, breakpoints and ends
+     - 0.03
+     - 2.39e-02
+     - x = -0.749756
+   * - ``vexp.vx``
+     - absolute, every difference
+     - 2^-10
+     - 5.15e-04
+     - d = 0.683594
+   * - ``vexp.vx`` pairs
+     - absolute, x and max with saturation
+     - 2^-10
+     - 5.15e-04
+     - x = -127.0703, max = -127.7539
+   * - ``vrecmul.vx``
+     - relative, beyond half an LSB
+     - 2^-10
+     - 4.26e-05
+     - v = 0x007b, sum = 0x00000041
+   * - ``vrsqrt.v``
+     - relative, 3655029 inputs
+     - 2^-7
+     - 6.42e-05
+     - v = 0x83ff3c1a
+   * - ``vrsqrtmul.vx``
+     - relative, beyond half an LSB
+     - 2^-7
+     - 7.86e-05
+     - x = -2.0000, var = 0x00000801
+   * - ``softmax`` random
+     - absolute per probability
+     - 2^-7
+     - 3.58e-04
+     - p = 0.905182, exact 0.904824
+   * - ``softmax`` all equal
+     - absolute per probability
+     - 2^-7
+     - 0.00e+00
+     - p = 0.003906, exact 0.003906
+   * - ``softmax`` one dominant
+     - absolute per probability
+     - 2^-7
+     - 8.99e-04
+     - p = 0.671021, exact 0.670122
+   * - ``softmax`` wide spread
+     - absolute per probability
+     - 2^-7
+     - 8.48e-05
+     - p = 0.759491, exact 0.759406
+
+The worst ``vexp.vx`` error comes from the Pade approximant itself, which is 1.4e-4 low in relative terms near r = ln 2. The worst softmax error is in the one-dominant-element rows. When the 255 small elements are equal (6.25 below the maximum, for example), each exponential is rounded to 63 instead of 63.26, and the 255 equal rounding errors add up in the sum, so p_max comes out as 0.67102 instead of 0.67012. The softmax and inverse square root bounds hold with a margin of more than 8. For GELU, the seven given segments leave a minimax error of 0.0239 against the bound of 0.03, and rounding the coefficients adds about 1e-4.
+
+
+Table contents
+~~~~~~~~~~~~~~
+
+.. list-table:: Table contents
+   :header-rows: 1
+
+   * - Index
+     - ``NLU_RECIP_VALUE``
+     - ``NLU_RECIP_SLOPE``
+     - ``NLU_RSQRT_VALUE``
+     - ``NLU_RSQRT_SLOPE``
+   * - 0
+     - 65534
+     - 64530
+     - 65533
+     - 64042
+   * - 1
+     - 64525
+     - 62572
+     - 64532
+     - 61192
+   * - 2
+     - 63548
+     - 60708
+     - 63576
+     - 58551
+   * - 3
+     - 62599
+     - 58919
+     - 62662
+     - 56097
+   * - 4
+     - 61679
+     - 57214
+     - 61785
+     - 53804
+   * - 5
+     - 60785
+     - 55580
+     - 60945
+     - 51669
+   * - 6
+     - 59917
+     - 54014
+     - 60138
+     - 49669
+   * - 7
+     - 59073
+     - 52514
+     - 59362
+     - 47795
+   * - 8
+     - 58252
+     - 51072
+     - 58615
+     - 46032
+   * - 9
+     - 57454
+     - 49692
+     - 57896
+     - 44381
+   * - 10
+     - 56678
+     - 48367
+     - 57203
+     - 42824
+   * - 11
+     - 55922
+     - 47094
+     - 56534
+     - 41356
+   * - 12
+     - 55187
+     - 45874
+     - 55887
+     - 39967
+   * - 13
+     - 54470
+     - 44698
+     - 55263
+     - 38656
+   * - 14
+     - 53772
+     - 43566
+     - 54659
+     - 37416
+   * - 15
+     - 53091
+     - 42477
+     - 54075
+     - 36244
+   * - 16
+     - 52427
+     - 41425
+     - 53508
+     - 35125
+   * - 17
+     - 51780
+     - 40415
+     - 52960
+     - 34069
+   * - 18
+     - 51149
+     - 39444
+     - 52427
+     - 33059
+   * - 19
+     - 50532
+     - 38502
+     - 51911
+     - 32104
+   * - 20
+     - 49931
+     - 37599
+     - 51409
+     - 31188
+   * - 21
+     - 49343
+     - 36722
+     - 50922
+     - 30318
+   * - 22
+     - 48770
+     - 35881
+     - 50448
+     - 29487
+   * - 23
+     - 48209
+     - 35062
+     - 49988
+     - 28697
+   * - 24
+     - 47661
+     - 34274
+     - 49539
+     - 27935
+   * - 25
+     - 47126
+     - 33516
+     - 49103
+     - 27213
+   * - 26
+     - 46602
+     - 32776
+     - 48678
+     - 26518
+   * - 27
+     - 46090
+     - 32063
+     - 48263
+     - 25849
+   * - 28
+     - 45589
+     - 31374
+     - 47860
+     - 25214
+   * - 29
+     - 45099
+     - 30709
+     - 47466
+     - 24602
+   * - 30
+     - 44619
+     - 30060
+     - 47081
+     - 24010
+   * - 31
+     - 44149
+     - 29434
+     - 46706
+     - 23446
+   * - 32
+     - 43690
+     - 28830
+     - 46338
+     - 45282
+   * - 33
+     - 43239
+     - 28239
+     - 45631
+     - 43269
+   * - 34
+     - 42798
+     - 27671
+     - 44955
+     - 41402
+   * - 35
+     - 42366
+     - 27118
+     - 44308
+     - 39664
+   * - 36
+     - 41942
+     - 26578
+     - 43689
+     - 38048
+   * - 37
+     - 41527
+     - 26060
+     - 43094
+     - 36533
+   * - 38
+     - 41120
+     - 25554
+     - 42524
+     - 35122
+   * - 39
+     - 40720
+     - 25059
+     - 41975
+     - 33797
+   * - 40
+     - 40329
+     - 24585
+     - 41447
+     - 32553
+   * - 41
+     - 39945
+     - 24121
+     - 40938
+     - 31380
+   * - 42
+     - 39568
+     - 23670
+     - 40448
+     - 30279
+   * - 43
+     - 39198
+     - 23229
+     - 39975
+     - 29241
+   * - 44
+     - 38835
+     - 22803
+     - 39518
+     - 28261
+   * - 45
+     - 38479
+     - 22391
+     - 39077
+     - 27337
+   * - 46
+     - 38129
+     - 21985
+     - 38650
+     - 26460
+   * - 47
+     - 37786
+     - 21595
+     - 38236
+     - 25626
+   * - 48
+     - 37448
+     - 21210
+     - 37836
+     - 24839
+   * - 49
+     - 37117
+     - 20841
+     - 37448
+     - 24092
+   * - 50
+     - 36791
+     - 20476
+     - 37072
+     - 23379
+   * - 51
+     - 36471
+     - 20123
+     - 36706
+     - 22699
+   * - 52
+     - 36157
+     - 19782
+     - 36352
+     - 22056
+   * - 53
+     - 35848
+     - 19446
+     - 36007
+     - 21438
+   * - 54
+     - 35544
+     - 19117
+     - 35672
+     - 20851
+   * - 55
+     - 35245
+     - 18798
+     - 35346
+     - 20289
+   * - 56
+     - 34952
+     - 18490
+     - 35029
+     - 19753
+   * - 57
+     - 34663
+     - 18187
+     - 34721
+     - 19243
+   * - 58
+     - 34379
+     - 17892
+     - 34420
+     - 18749
+   * - 59
+     - 34099
+     - 17600
+     - 34127
+     - 18278
+   * - 60
+     - 33824
+     - 17318
+     - 33842
+     - 17830
+   * - 61
+     - 33554
+     - 17047
+     - 33563
+     - 17394
+   * - 62
+     - 33287
+     - 16775
+     - 33291
+     - 16978
+   * - 63
+     - 33025
+     - 16513
+     - 33026
+     - 16578
 
 Mesh packets
 ------------
