@@ -519,6 +519,32 @@ at once and a failure is reported through local interrupt 16 with no
 response is a precise load access fault. FENCE waits until every posted
 store and vector memory access of the hart has completed.
 
+The following follow ordinary RISC-V practice and are listed because
+tests depend on them:
+
+* ``mtval`` holds the instruction bits on an illegal-instruction
+  exception, the faulting address on an access or misaligned fault, and
+  zero otherwise.
+* ``mstatus.VS`` is implemented and reset to Off. While it is Off, vector
+  instructions and vector CSRs raise an illegal-instruction exception.
+  Any vector instruction or vector CSR write sets it to Dirty, and
+  ``mstatus.SD`` follows it.
+* WFI in user mode is legal while ``mstatus.TW`` is 0 and illegal while it
+  is 1.
+* ``mip`` bit 16 can be cleared by software but not set.
+* Local interrupt 16 has priority over the machine external interrupt.
+* A pending enabled interrupt, which cancels a wait load, is one that
+  would be taken: its ``mie`` bit is set and, in machine mode,
+  ``mstatus.MIE`` is set.
+* Misaligned scalar loads and stores raise a misaligned exception. They
+  are never split.
+* ``jalr`` clears bit 0 of its target, so with C implemented no
+  instruction-misaligned exception can occur.
+* A core that is not a participant of a barrier and writes its
+  ``BAR_ARRIVE`` has no effect.
+* DMA descriptor IDs are handed out as the push count modulo 8.
+* A vector element in the peripheral window raises an access fault.
+
 Performance counters: ``mcycle``, ``minstret`` and ``mhpmcounter3`` to
 ``mhpmcounter8`` count shared-cache misses, L0 misses, shared-memory
 conflict stall cycles, vector instructions issued, vector stall cycles and

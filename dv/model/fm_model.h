@@ -77,27 +77,39 @@ int fm_model_load_elf(fm_model_t *model, const char *path, uint32_t *entry);
 int fm_model_read_memory(fm_model_t *model, uint32_t address, void *data, size_t length);
 int fm_model_write_memory(fm_model_t *model, uint32_t address, const void *data, size_t length);
 
+// Accesses to the range get an error response: a precise access fault for
+// loads, fetches and vector accesses, local interrupt 16 for scalar stores,
+// error completion for the DMA
+int fm_model_add_error_range(fm_model_t *model, uint32_t base, uint32_t size);
+
 // Harts
 unsigned fm_model_hart_count(const fm_model_t *model);
 void fm_model_reset_hart(fm_model_t *model, unsigned hart, uint32_t pc);
 void fm_model_set_fetch_enable(fm_model_t *model, unsigned hart, int enable);
 fm_step_status_t fm_model_step(fm_model_t *model, unsigned hart, fm_commit_t *commit);
 uint32_t fm_model_read_xreg(const fm_model_t *model, unsigned hart, unsigned index);
+
+// Overwrites a register after a commit whose value depends on timing the
+// model does not know (mcycle, event counters, activity counters, MISSES)
+void fm_model_write_xreg(fm_model_t *model, unsigned hart, unsigned index, uint32_t value);
 uint32_t fm_model_read_pc(const fm_model_t *model, unsigned hart);
 int fm_model_read_csr(fm_model_t *model, unsigned hart, unsigned csr, uint32_t *value);
 
 // Interrupt lines, as mip bit numbers (3 software, 7 timer, 11 external, 16 and up local)
 void fm_model_set_interrupt(fm_model_t *model, unsigned hart, unsigned bit, int level);
 
-// Host side
-void fm_model_host_doorbell(fm_model_t *model, unsigned cluster, uint32_t value);
-uint32_t fm_model_host_interrupts(const fm_model_t *model);
+// Host register block. Return 0, or 1 where the design answers with PSLVERR.
+// The debug module window is not modelled and answers 1.
+int fm_model_apb_read(fm_model_t *model, uint32_t offset, uint32_t *value);
+int fm_model_apb_write(fm_model_t *model, uint32_t offset, uint32_t value);
+uint32_t fm_model_irq_lines(const fm_model_t *model);
 
-// DMA completion in lockstep mode
-int fm_model_dma_retire(fm_model_t *model, unsigned cluster);
+// DMA completion in deferred mode. An id of -1 retires the oldest queued descriptor.
+int fm_model_dma_retire(fm_model_t *model, unsigned cluster, int id);
 unsigned fm_model_dma_pending(const fm_model_t *model, unsigned cluster);
 
-// Test end
+// Test end: a word store of (code << 1) | 1 to the mailbox
+#define FM_TEST_MAILBOX 0x90000000u
 int fm_model_finished(const fm_model_t *model, uint32_t *exit_code);
 
 // One line of the commit log, without newline. Returns the length written.

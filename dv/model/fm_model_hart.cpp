@@ -57,8 +57,10 @@ constexpr uint32_t kMstatusSd = 1u << 31;
 constexpr uint32_t kMstatusWritable =
     kMstatusMie | kMstatusMpie | kMstatusVs | kMstatusMpp | kMstatusMprv | kMstatusTw;
 
-// Interrupt enables and their priority, highest first
-constexpr uint32_t kInterruptBits = 0xFFFF0888u;
+// Machine external interrupt and local interrupt 16
+constexpr uint32_t kMeip = 1u << 11;
+constexpr uint32_t kPostedStoreIrq = 1u << 16;
+constexpr uint32_t kInterruptBits = kMeip | kPostedStoreIrq;
 
 // PMP configuration fields
 constexpr uint8_t kPmpR = 1u << 0;
@@ -250,7 +252,6 @@ void Hart::reset(uint32_t pc) {
   x_.fill(0);
   pc_ = pc;
   priv_ = kPrivM;
-  wfi_ = false;
   mstatus_ = 0;
   mie_ = 0;
   mtvec_ = 0;
@@ -260,6 +261,7 @@ void Hart::reset(uint32_t pc) {
   mtval_ = 0;
   mcounteren_ = 0;
   mcountinhibit_ = 0;
+  posted_store_irq_ = false;
   mcycle_ = 0;
   minstret_ = 0;
   pmpcfg_.fill(0);
@@ -273,26 +275,29 @@ void Hart::reset(uint32_t pc) {
   vxsat = 0;
 }
 
+// The external line is a level. Local interrupt 16 is an event that stays
+// pending until software clears it in mip.
 void Hart::set_interrupt(unsigned bit, bool level) {
-  if (bit >= 32) return;
-  if (level) {
-    mip_lines_ |= 1u << bit;
-  } else {
-    mip_lines_ &= ~(1u << bit);
+  if (bit == 11) {
+    external_line_ = level;
+  } else if (bit == 16 && level) {
+    posted_store_irq_ = true;
   }
 }
 
+uint32_t Hart::mip() const {
+  uint32_t value = 0;
+  if (external_line_ || system_.external_interrupt(cluster_, core_)) value |= kMeip;
+  if (posted_store_irq_) value |= kPostedStoreIrq;
+  return value;
+}
+
 int Hart::pending_interrupt() const {
-  const uint32_t pending = mip_lines_ & mie_ & kInterruptBits;
+  const uint32_t pending = mip() & mie_;
   if (pending == 0) return -1;
   if (priv_ == kPrivM && !(mstatus_ & kMstatusMie)) return -1;
-  for (int bit = 31; bit >= 16; --bit) {
-    if (pending & (1u << bit)) return bit;
-  }
-  for (int bit : {11, 3, 7}) {
-    if (pending & (1u << bit)) return bit;
-  }
-  return -1;
+  if (pending & kPostedStoreIrq) return 16;
+  return 11;
 }
 
 void Hart::take_trap(uint32_t cause, uint32_t tval, uint32_t epc) {
@@ -302,13 +307,7 @@ void Hart::take_trap(uint32_t cause, uint32_t tval, uint32_t epc) {
   const uint32_t mie_bit = (mstatus_ & kMstatusMie) ? kMstatusMpie : 0;
   mstatus_ = (mstatus_ & ~(kMstatusMpie | kMstatusMie | kMstatusMpp)) | mie_bit | (priv_ << 11);
   priv_ = kPrivM;
-  wfi_ = false;
-  const uint32_t base = mtvec_ & ~3u;
-  if ((mtvec_ & 3) == 1 && (cause & kInterruptFlag)) {
-    pc_ = base + 4 * (cause & 0x1F);
-  } else {
-    pc_ = base;
-  }
+  pc_ = mtvec_;
 }
 
 void Hart::write_x(unsigned rd, uint32_t value, fm_commit_t &commit) {
@@ -368,11 +367,9 @@ fm_step_status_t Hart::step(fm_commit_t &commit) {
     commit.vreg_count = 0;
     commit.store_count = 0;
     commit.status = FM_STEP_STALLED;
-    wfi_ = true;
     return commit.status;
   }
 
-  wfi_ = false;
   pc_ = next_pc_;
   const uint32_t counting = ~mcountinhibit_ & ~counters_written_;
   if (counting & 1) ++mcycle_;
@@ -676,8 +673,8 @@ void Hart::execute_system(uint32_t insn, fm_commit_t &commit) {
         return;
       }
       case 0x105: {  // wfi
-        if (priv_ == kPrivU) throw illegal;
-        if ((mip_lines_ & mie_ & kInterruptBits) == 0) throw Stall{};
+        if (priv_ == kPrivU && (mstatus_ & kMstatusTw)) throw illegal;
+        if ((mip() & mie_) == 0) throw Stall{};
         return;
       }
       default:
@@ -763,7 +760,7 @@ uint32_t Hart::data_priv() const {
   return priv_;
 }
 
-uint32_t Hart::load(uint32_t address, unsigned size, bool sign, AmoOp) {
+uint32_t Hart::load(uint32_t address, unsigned size, bool sign) {
   if (address & (size - 1)) throw Trap{kLoadMisaligned, address};
   if (!pmp_allows(address, size, AccessKind::kLoad, data_priv())) throw Trap{kLoadAccess, address};
   uint32_t value = 0;
@@ -776,7 +773,14 @@ void Hart::store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &c
   if (address & (size - 1)) throw Trap{kStoreMisaligned, address};
   if (!pmp_allows(address, size, AccessKind::kStore, data_priv())) throw Trap{kStoreAccess, address};
   if (size < 4) value &= (1u << (size * 8)) - 1;
-  if (!system_.store(*this, address, size, value)) throw Trap{kStoreAccess, address};
+  if (system_.error_response(address, size)) {
+    // A posted store fails after the hart has gone on. The model raises the
+    // failure at once, the design some cycles later.
+    posted_store_irq_ = true;
+    system_.raise_event(cluster_, core_, kEventBusError);
+  } else if (!system_.store(*this, address, size, value)) {
+    throw Trap{kStoreAccess, address};
+  }
   if (commit.store_count < FM_MAX_STORES) {
     commit.stores[commit.store_count++] = fm_store_t{address, value, size};
   }
@@ -820,18 +824,21 @@ void Hart::clear_reservation_if(uint32_t address) {
   }
 }
 
-uint32_t Hart::vector_load(uint32_t address, unsigned size, uint32_t element) {
-  (void)element;
+// The peripheral window belongs to the scalar cores, so lanes get an access fault there
+uint32_t Hart::vector_load(uint32_t address, unsigned size) {
   if (address & (size - 1)) throw Trap{kLoadMisaligned, address};
   if (!pmp_allows(address, size, AccessKind::kLoad, data_priv())) throw Trap{kLoadAccess, address};
+  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) throw Trap{kLoadAccess, address};
   uint32_t value = 0;
   if (!system_.load(*this, address, size, value)) throw Trap{kLoadAccess, address};
   return value;
 }
 
-void Hart::vector_store(uint32_t address, unsigned size, uint32_t value, uint32_t element,
-                        fm_commit_t &commit) {
-  (void)element;
+void Hart::vector_store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &commit) {
+  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize && !(address & (size - 1))) {
+    throw Trap{kStoreAccess, address};
+  }
+  if (system_.error_response(address, size) && !(address & (size - 1))) throw Trap{kStoreAccess, address};
   store(address, size, value, commit);
 }
 
@@ -953,7 +960,7 @@ bool Hart::csr_read(unsigned csr, uint32_t &value) {
       value = mie_;
       return true;
     case kMip:
-      value = mip_lines_ & kInterruptBits;
+      value = mip();
       return true;
     case kMtvec:
       value = mtvec_;
@@ -1059,9 +1066,10 @@ bool Hart::csr_write(unsigned csr, uint32_t value) {
       mie_ = value & kInterruptBits;
       return true;
     case kMip:
+      if (!(value & kPostedStoreIrq)) posted_store_irq_ = false;
       return true;
     case kMtvec:
-      mtvec_ = (value & 3) >= 2 ? (value & ~3u) : value;
+      mtvec_ = value & ~3u;
       return true;
     case kMcounteren:
       mcounteren_ = value & 0x5;

@@ -21,6 +21,9 @@ constexpr uint32_t kPeriphBase = 0x1F000000u;
 constexpr uint32_t kPeriphSize = 0x00010000u;
 constexpr uint32_t kDramBase = 0x80000000u;
 
+// Test mailbox in DRAM, watched by the runner and the harness
+constexpr uint32_t kTestMailbox = 0x90000000u;
+
 // Exception causes
 enum Cause : uint32_t {
   kFetchMisaligned = 0,
@@ -43,13 +46,14 @@ enum class AccessKind { kFetch, kLoad, kStore, kAmo };
 
 enum class AmoOp { kNone, kLr, kSc, kSwap, kAdd, kXor, kAnd, kOr, kMin, kMax, kMinu, kMaxu };
 
-// A trap raised while executing one instruction
+// A trap raised while executing one instruction. An illegal instruction
+// leaves its own bits in mtval.
 struct Trap {
   uint32_t cause;
   uint32_t tval;
 };
 
-// A load that cannot complete yet (event wait); the instruction is retried
+// A load that cannot complete yet, such as an event wait. The instruction runs again later.
 struct Stall {};
 
 class System;
@@ -68,8 +72,10 @@ class Hart {
   unsigned core() const { return core_; }
   uint32_t pc() const { return pc_; }
   uint32_t xreg(unsigned index) const { return x_[index & 31]; }
+  void force_x(unsigned index, uint32_t value) {
+    if ((index & 31) != 0) x_[index & 31] = value;
+  }
   bool fetch_enable = false;
-  bool wfi_sleep() const { return wfi_; }
 
  private:
   friend class VectorUnit;
@@ -85,9 +91,10 @@ class Hart {
   // Traps
   void take_trap(uint32_t cause, uint32_t tval, uint32_t epc);
   int pending_interrupt() const;
+  uint32_t mip() const;
 
   // Memory through PMP and the address map
-  uint32_t load(uint32_t address, unsigned size, bool sign, AmoOp amo = AmoOp::kNone);
+  uint32_t load(uint32_t address, unsigned size, bool sign);
   void store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &commit);
   uint32_t amo(uint32_t address, AmoOp op, uint32_t operand, fm_commit_t &commit);
   bool pmp_allows(uint32_t address, unsigned size, AccessKind kind, uint32_t priv) const;
@@ -108,11 +115,11 @@ class Hart {
   uint32_t pc_ = 0;
   uint32_t next_pc_ = 0;
   uint32_t priv_ = kPrivM;
-  bool wfi_ = false;
 
   uint32_t mstatus_ = 0;
   uint32_t mie_ = 0;
-  uint32_t mip_lines_ = 0;
+  bool external_line_ = false;
+  bool posted_store_irq_ = false;
   uint32_t mtvec_ = 0;
   uint32_t mscratch_ = 0;
   uint32_t mepc_ = 0;
@@ -142,9 +149,8 @@ class Hart {
   void clear_reservation_if(uint32_t address);
 
   // Interfaces used by the vector unit
-  uint32_t vector_load(uint32_t address, unsigned size, uint32_t element);
-  void vector_store(uint32_t address, unsigned size, uint32_t value, uint32_t element,
-                    fm_commit_t &commit);
+  uint32_t vector_load(uint32_t address, unsigned size);
+  void vector_store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &commit);
   uint32_t x(unsigned index) const { return x_[index & 31]; }
   void set_x(unsigned rd, uint32_t value, fm_commit_t &commit) { write_x(rd, value, commit); }
   void mark_vector_dirty();
@@ -161,30 +167,43 @@ struct DmaDescriptor {
   uint32_t destination_stride2 = 0;
   uint32_t count2 = 0;
   uint32_t id = 0;
-  unsigned hart = 0;
 };
 
-// Per-cluster peripherals: event and barrier unit, DMA
+enum DmaStatus : uint32_t { kDmaPending = 0, kDmaDone = 1, kDmaError = 2, kDmaAborted = 3 };
+
+constexpr unsigned kDmaQueueDepth = 8;
+constexpr unsigned kBarriers = 8;
+
+// Event status bits
+constexpr unsigned kEventDma = 8;
+constexpr unsigned kEventDoorbell = 9;
+constexpr unsigned kEventSoftware = 10;
+constexpr unsigned kEventBusError = 11;
+
+// Per-cluster peripherals: event and barrier unit, DMA, host-facing state
 struct Cluster {
   std::vector<uint8_t> tcdm;
 
-  // Event and barrier unit
+  // Event and barrier unit, per core where banked
   std::vector<uint32_t> event_status;
   std::vector<uint32_t> event_mask;
-  std::array<uint32_t, 8> barrier_mask{};
-  std::array<uint32_t, 8> barrier_arrived{};
-  uint32_t host_doorbell = 0;
-  uint32_t host_irq = 0;
+  std::vector<uint32_t> event_irq_mask;
+  std::array<uint32_t, kBarriers> barrier_mask{};
+  std::array<uint32_t, kBarriers> barrier_arrived{};
+  uint32_t doorbell = 0;
 
-  // DMA programming registers and queue
-  DmaDescriptor staging;
+  // Host registers of this cluster
+  uint32_t irq_status = 0;
+  uint32_t irq_mask = 0;
+
+  // DMA: staged descriptors per core, queue in push order
+  std::vector<DmaDescriptor> staging;
   std::deque<DmaDescriptor> queue;
+  std::array<uint32_t, kDmaQueueDepth> descriptor_status{};
   uint32_t next_id = 0;
-  uint32_t last_done_id = 0;
-  uint32_t done_count = 0;
-  uint32_t error_count = 0;
-  uint32_t abort_count = 0;
-  uint32_t last_status = 0;
+
+  // Instruction cache control
+  uint32_t icache_flushes = 0;
 };
 
 class System {
@@ -197,34 +216,52 @@ class System {
   std::vector<Cluster> clusters;
   std::vector<uint8_t> l2;
 
-  // Test end
+  // Test end: a store of (code << 1) | 1 to the mailbox word
   bool finished = false;
   uint32_t exit_code = 0;
 
-  // Raw memory without side effects; false outside backed memory
+  // Raw memory without side effects, false outside backed memory
   bool read_raw(uint32_t address, uint8_t *data, size_t length);
   bool write_raw(uint32_t address, const uint8_t *data, size_t length);
 
-  // Bus accesses from a hart; return false for an access fault
+  // Bus accesses from a hart, false for an access fault
   bool fetch16(Hart &hart, uint32_t address, uint16_t &value);
   bool load(Hart &hart, uint32_t address, unsigned size, uint32_t &value);
   bool store(Hart &hart, uint32_t address, unsigned size, uint32_t value);
   bool amo(Hart &hart, uint32_t address, AmoOp op, uint32_t operand, uint32_t &old);
   bool is_local_tcdm(const Hart &hart, uint32_t address, unsigned size) const;
 
-  // Peripheral side
+  // Ranges whose accesses get an error response, as a testbench memory model injects them
+  void add_error_range(uint32_t base, uint32_t size);
+  bool error_response(uint32_t address, unsigned size) const;
+
+  // Event unit
   void raise_event(unsigned cluster, unsigned core, unsigned bit);
-  bool dma_retire(unsigned cluster);
+  bool external_interrupt(unsigned cluster, unsigned core) const;
+
+  // DMA completion, where an id of -1 retires the oldest descriptor
+  bool dma_retire(unsigned cluster, int id);
+
+  // Host register block
+  bool apb_read(uint32_t offset, uint32_t &value);
+  bool apb_write(uint32_t offset, uint32_t value);
+  uint32_t boot_address = kDramBase;
+  uint32_t fetch_enable = 0;
+  uint32_t power_request = 0;
 
  private:
   uint8_t *locate(uint32_t address, size_t length, bool allocate);
   bool periph_read(Hart &hart, uint32_t offset, uint32_t &value);
-  bool periph_write(Hart &hart, uint32_t offset, uint32_t value, unsigned size);
-  void dma_run(unsigned cluster, const DmaDescriptor &descriptor, uint32_t &status);
+  bool periph_write(Hart &hart, uint32_t offset, uint32_t value);
+  uint32_t dma_push(unsigned cluster, unsigned core);
+  uint32_t dma_transfer(const DmaDescriptor &descriptor);
+  void dma_complete(unsigned cluster, uint32_t id, uint32_t status);
   void barrier_arrive(unsigned cluster, unsigned core, unsigned barrier);
   void write_notify(uint32_t address, size_t length);
+  bool dma_reachable(uint32_t address) const;
 
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> dram_pages_;
+  std::vector<std::pair<uint64_t, uint64_t>> error_ranges_;
 };
 
 }  // namespace fm

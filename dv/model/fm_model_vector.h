@@ -41,7 +41,7 @@ class VectorUnit {
 
   void require(bool condition) const;
   void require_aligned(unsigned reg, unsigned group) const;
-  void require_no_v0_overlap(unsigned vd, bool vm, unsigned group) const;
+  void require_no_v0_overlap(unsigned vd, bool vm) const;
 
   Hart &hart_;
   unsigned vlenb_;
