@@ -1,0 +1,30 @@
+# Scalar core testbench controls
+
+Programs drive the testbench through word stores to the window at
+`0x1F00_F000`. Loads from `0x1F00_E000` to `0x1F00_EFFF` get an error
+response.
+
+| Offset | Write | Effect |
+|---|---|---|
+| `0x000` | N | Raise `i_irq` N cycles later. 0 lowers it. |
+| `0x004` | 1 | The next posted store is acknowledged with an error. |
+| `0x008` | `{1, cause[27:24], index[7:0]}` | The next serial vector instruction faults as given. |
+| `0x00C` | address | `mtval` of that fault. |
+| `0x010` | value | Result of scalar-returning vector instructions. |
+| `0x014` | N | Request a halt N cycles later and run the debug sequence. |
+| `0x018` | N | Delay `i_vmem_retire` of vector memory instructions by N cycles. |
+| `0x01C` | N | Answer wait loads after N cycles (0 waits for an event). |
+| `0x020` | (load) | Current cycle. |
+| `0x024` | value | The value the debug sequence expects in `a0`. |
+
+The event unit registers `CORE_ID`, `EVT_MASK`, `EVT_STATUS`,
+`EVT_IRQ_MASK`, `EVT_WAIT` and `SW_EVENT` of core 0 are modelled, and
+`i_irq` follows `EVT_STATUS & EVT_IRQ_MASK`.
+
+Plusargs: `+image=`, `+log=`, `+seed=`, `+max_cycles=`, `+fetch_miss=`,
+`+fetch_stall=`, `+data_stall=`, `+vq_stall=` (percent), `+reset_at=`
+(cycle of a mid-run reset), `+irq_bit= +irq_step= +irq_level=` (interrupt
+event after that many retired instructions), `+error_base= +error_size=`
+(DRAM window that answers with errors) and `+vcd=` (needs a `--trace`
+build). The commit log is written in the reference model's format, and
+`<log>.simple` holds one `pc insn rd value` line per retired instruction.
