@@ -2,6 +2,7 @@
 """Draw and run one-line RTL mutants."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import re
@@ -158,44 +159,58 @@ def draw(args):
     print(f"mutants: table has {len(rows)} rows")
 
 
-def run(args):
-    rows = [row for row in read_table() if row["unit"] in args.units]
-    work = os.path.join(ROOT, args.build, "mutants")
-    killed, survived, broken = [], [], []
-    for row in rows:
-        copy = os.path.join(work, row["id"])
-        shutil.rmtree(copy, ignore_errors=True)
-        shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+def run_one(row, build):
+    """Apply one mutant to a copy of the tree and run its test. Returns the verdict."""
+    work = os.path.join(ROOT, build, "mutants")
+    copy = os.path.join(work, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    try:
         path = os.path.join(copy, row["file"])
         with open(path) as handle:
             lines = handle.readlines()
         number = int(row["line"]) - 1
-        original = lines[number]
-        if row["old"] not in original:
-            print(f"{row['id']}: line is gone, {row['file']}:{row['line']}")
-            broken.append(row["id"])
-            continue
-        lines[number] = original.replace(row["old"], row["new"], 1)
+        if number >= len(lines) or row["old"] not in lines[number]:
+            return "line is gone"
+        lines[number] = lines[number].replace(row["old"], row["new"], 1)
         with open(path, "w") as handle:
             handle.writelines(lines)
-        log = os.path.join(work, row["id"] + ".log")
+        folder = os.path.dirname(row["file"])
+        unit_list = os.path.join(folder, os.path.basename(folder) + ".f")
         lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                               "-F", "rtl/fm.f", "--top-module", "fm_top"], cwd=copy,
+                               "-F", "rtl/common/common.f", "-F", unit_list, "--top-module",
+                               os.path.splitext(os.path.basename(row["file"]))[0]], cwd=copy,
                               capture_output=True, text=True)
         if lint.returncode != 0:
-            print(f"{row['id']}: does not build")
-            broken.append(row["id"])
-            continue
+            return "does not build"
+        log = os.path.join(work, row["id"] + ".log")
         with open(log, "w") as handle:
-            result = subprocess.run(["make", "-C", copy, row["test"], f"BUILD={args.build}"],
-                                    stdout=handle, stderr=subprocess.STDOUT,
-                                    timeout=args.timeout)
-        verdict = "killed" if result.returncode != 0 else "survived"
-        (killed if result.returncode != 0 else survived).append(row["id"])
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+            try:
+                result = subprocess.run(["make", "-C", copy, row["test"], "BUILD=build", "JOBS=1"],
+                                        stdout=handle, stderr=subprocess.STDOUT, timeout=900)
+            except subprocess.TimeoutExpired:
+                return "timed out"
+        return "killed" if result.returncode != 0 else "survived"
+    finally:
         shutil.rmtree(copy, ignore_errors=True)
-    print(f"mutants: {len(killed)} passed, {len(survived) + len(broken)} failed")
-    return 0 if not survived and not broken else 1
+
+
+def run(args):
+    rows = [row for row in read_table() if row["unit"] in args.units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    if not rows:
+        print("mutants: no rows for " + " ".join(args.units))
+        return 1
+    os.makedirs(os.path.join(ROOT, args.build, "mutants"), exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
+    killed = 0
+    for row, verdict in zip(rows, verdicts):
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
+        killed += verdict == "killed"
+    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
+    return 0 if killed == len(rows) else 1
 
 
 def main():
@@ -207,7 +222,8 @@ def main():
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default="build")
-    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--jobs", type=int, default=2)
+    run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     args = parser.parse_args()
     if args.command == "draw":
