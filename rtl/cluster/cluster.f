@@ -1,5 +1,7 @@
 fm_tcdm.sv
 fm_dma.sv
 fm_ebp.sv
+fm_ni_requester.sv
+fm_ni_server.sv
 fm_ni.sv
 fm_cluster.sv

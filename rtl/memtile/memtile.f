@@ -1,1 +1,4 @@
+fm_packet_mux.sv
+fm_l2.sv
+fm_axi_bridge.sv
 fm_memtile.sv

@@ -1,1 +1,3 @@
 fm_router.sv
+fm_link_rx.sv
+fm_link_tx.sv

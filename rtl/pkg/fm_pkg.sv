@@ -313,12 +313,16 @@ package fm_pkg;
   } head_flit_t;
 
   // Link between routers: one flit and four credit returns per cycle
+  //
+  // A poisoned data flit writes nothing, and in a read response it marks a
+  // beat that failed.
   typedef struct packed {
     logic              valid;
     vnet_e             vnet;
     vc_class_e         vc;
     logic              head;
     logic              tail;
+    logic              poison;
     logic [FLIT_W-1:0] data;
   } flit_t;
 

@@ -1,4 +1,8 @@
 // Fumitory-MCC top level
+//
+// Cluster c sits at mesh position (c mod 2, c div 2) on the local port of
+// router c, and the memory tile hangs off the west port of router (0,0).
+// Ports at the edge of the mesh are tied off.
 module fm_top
   import fm_pkg::*;
 #(
@@ -16,7 +20,10 @@ module fm_top
     input  logic [11:0] i_paddr,
     input  logic [31:0] i_pwdata,
     input  logic [ 3:0] i_pstrb,
+    // Protection attributes are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [ 2:0] i_pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_pready,
     output logic [31:0] o_prdata,
     output logic        o_pslverr,
@@ -69,5 +76,235 @@ module fm_top
     // Level interrupts to the host, one per cluster
     output logic [CLUSTERS-1:0] o_irq
 );
+
+  localparam int CORES = SMALL ? SMALL_CORES : LARGE_CORES;
+  localparam int LANES = SMALL ? SMALL_LANES : LARGE_LANES;
+  localparam int BANKS = SMALL ? SMALL_BANKS : LARGE_BANKS;
+  localparam int BANK_WORDS = SMALL ? SMALL_BANK_WORDS : LARGE_BANK_WORDS;
+  localparam int L2_BYTES = SMALL ? SMALL_L2_BYTES : LARGE_L2_BYTES;
+  localparam int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X;
+  localparam int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y;
+  localparam int ROUTERS = MESH_X * MESH_Y;
+  localparam int VC_DEPTH = 4;
+
+  // Neighbour of router r through port p, or -1 at the edge
+  function automatic int neighbor_of(int r, int p);
+    int x;
+    int y;
+    x = r % MESH_X;
+    y = r / MESH_X;
+    case (p)
+      0: return (y > 0) ? r - MESH_X : -1;
+      1: return (x < MESH_X - 1) ? r + 1 : -1;
+      2: return (y < MESH_Y - 1) ? r + MESH_X : -1;
+      3: return (x > 0) ? r - 1 : -1;
+      default: return -1;
+    endcase
+  endfunction
+
+  function automatic int opposite(int p);
+    return (p + 2) % 4;
+  endfunction
+
+  // Host registers
+  logic [31:0] boot_addr;
+  logic [CLUSTERS-1:0][CORES-1:0] fetch_enable;
+  logic [CLUSTERS-1:0] power_request;
+  logic [CLUSTERS-1:0][7:0] doorbell_set;
+  logic [CLUSTERS-1:0][31:0] host_irq_set;
+
+  fm_apb_regs #(
+      .CLUSTERS(CLUSTERS),
+      .CORES   (CORES),
+      .LANES   (LANES),
+      .MESH_X  (MESH_X),
+      .MESH_Y  (MESH_Y)
+  ) u_apb_regs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_psel         (i_psel),
+      .i_penable      (i_penable),
+      .i_pwrite       (i_pwrite),
+      .i_paddr        (i_paddr),
+      .i_pwdata       (i_pwdata),
+      .i_pstrb        (i_pstrb),
+      .o_pready       (o_pready),
+      .o_prdata       (o_prdata),
+      .o_pslverr      (o_pslverr),
+      .o_boot_addr    (boot_addr),
+      .o_fetch_enable (fetch_enable),
+      .o_power_request(power_request),
+      .o_doorbell_set (doorbell_set),
+      .i_host_irq_set (host_irq_set),
+      .o_irq          (o_irq),
+      .i_qreq_n       (i_qreq_n),
+      .i_qaccept_n    (o_qaccept_n),
+      .i_qdeny        (o_qdeny)
+  );
+
+  // Mesh
+  flit_t [ROUTERS-1:0][NUM_PORTS-1:0] router_in;
+  flit_t [ROUTERS-1:0][NUM_PORTS-1:0] router_out;
+  credit_t [ROUTERS-1:0][NUM_PORTS-1:0] credit_in;
+  credit_t [ROUTERS-1:0][NUM_PORTS-1:0] credit_out;
+  flit_t memtile_out;
+  credit_t memtile_credit;
+
+  // Busy flags feed the power work later
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ROUTERS-1:0] router_busy;
+  logic memtile_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar r = 0; r < ROUTERS; r++) begin : g_router
+    for (genvar p = 0; p < 4; p++) begin : g_port
+      localparam int NEIGHBOR = neighbor_of(r, p);
+      if (NEIGHBOR >= 0) begin : g_link
+        assign router_in[r][p] = router_out[NEIGHBOR][opposite(p)];
+        assign credit_in[r][p] = credit_out[NEIGHBOR][opposite(p)];
+      end else if (r == 0 && p == PORT_WEST) begin : g_memtile
+        assign router_in[r][p] = memtile_out;
+        assign credit_in[r][p] = memtile_credit;
+      end else begin : g_edge
+        assign router_in[r][p] = '0;
+        assign credit_in[r][p] = '0;
+      end
+    end
+
+    fm_router #(
+        .MESH_X  (MESH_X),
+        .MESH_Y  (MESH_Y),
+        .VC_DEPTH(VC_DEPTH)
+    ) u_router (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_x      (2'(r % MESH_X)),
+        .i_y      (2'(r / MESH_X)),
+        .i_flit   (router_in[r]),
+        .o_credit (credit_out[r]),
+        .o_flit   (router_out[r]),
+        .i_credit (credit_in[r]),
+        .o_busy   (router_busy[r])
+    );
+  end
+
+  // Memory tile
+  fm_memtile #(
+      .L2_BYTES(L2_BYTES),
+      .CLUSTERS(CLUSTERS),
+      .VC_DEPTH(VC_DEPTH)
+  ) u_memtile (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flit         (router_out[0][PORT_WEST]),
+      .o_credit       (memtile_credit),
+      .o_flit         (memtile_out),
+      .i_credit       (credit_out[0][PORT_WEST]),
+      // No debug module is attached yet, so system bus access stays idle
+      /* verilator lint_off PINCONNECTEMPTY */
+      .i_sba_valid    (1'b0),
+      .i_sba_we       (1'b0),
+      .i_sba_addr     ('0),
+      .i_sba_wdata    ('0),
+      .o_sba_ready    (),
+      .o_sba_rsp_valid(),
+      .o_sba_rsp_rdata(),
+      .o_sba_rsp_err  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .o_axi_awid     (o_axi_awid),
+      .o_axi_awaddr   (o_axi_awaddr),
+      .o_axi_awlen    (o_axi_awlen),
+      .o_axi_awsize   (o_axi_awsize),
+      .o_axi_awburst  (o_axi_awburst),
+      .o_axi_awlock   (o_axi_awlock),
+      .o_axi_awcache  (o_axi_awcache),
+      .o_axi_awprot   (o_axi_awprot),
+      .o_axi_awqos    (o_axi_awqos),
+      .o_axi_awvalid  (o_axi_awvalid),
+      .i_axi_awready  (i_axi_awready),
+      .o_axi_wdata    (o_axi_wdata),
+      .o_axi_wstrb    (o_axi_wstrb),
+      .o_axi_wlast    (o_axi_wlast),
+      .o_axi_wvalid   (o_axi_wvalid),
+      .i_axi_wready   (i_axi_wready),
+      .i_axi_bid      (i_axi_bid),
+      .i_axi_bresp    (i_axi_bresp),
+      .i_axi_bvalid   (i_axi_bvalid),
+      .o_axi_bready   (o_axi_bready),
+      .o_axi_arid     (o_axi_arid),
+      .o_axi_araddr   (o_axi_araddr),
+      .o_axi_arlen    (o_axi_arlen),
+      .o_axi_arsize   (o_axi_arsize),
+      .o_axi_arburst  (o_axi_arburst),
+      .o_axi_arlock   (o_axi_arlock),
+      .o_axi_arcache  (o_axi_arcache),
+      .o_axi_arprot   (o_axi_arprot),
+      .o_axi_arqos    (o_axi_arqos),
+      .o_axi_arvalid  (o_axi_arvalid),
+      .i_axi_arready  (i_axi_arready),
+      .i_axi_rid      (i_axi_rid),
+      .i_axi_rdata    (i_axi_rdata),
+      .i_axi_rresp    (i_axi_rresp),
+      .i_axi_rlast    (i_axi_rlast),
+      .i_axi_rvalid   (i_axi_rvalid),
+      .o_axi_rready   (o_axi_rready),
+      .o_busy         (memtile_busy)
+  );
+
+  // Clusters
+  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster
+    fm_cluster #(
+        .CLUSTERS  (CLUSTERS),
+        .CORES     (CORES),
+        .LANES     (LANES),
+        .BANKS     (BANKS),
+        .BANK_WORDS(BANK_WORDS),
+        .L2_BYTES  (L2_BYTES),
+        .MESH_X    (MESH_X)
+    ) u_cluster (
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_test_en          (i_test_en),
+        .i_cluster_id       (2'(c)),
+        .i_x                (2'(c % MESH_X)),
+        .i_y                (2'(c / MESH_X)),
+        .i_flit             (router_out[c][PORT_LOCAL]),
+        .o_credit           (credit_in[c][PORT_LOCAL]),
+        .o_flit             (router_in[c][PORT_LOCAL]),
+        .i_credit           (credit_out[c][PORT_LOCAL]),
+        .i_boot_addr        (boot_addr),
+        .i_fetch_enable     (fetch_enable[c]),
+        .i_doorbell_set     (doorbell_set[c]),
+        .i_power_request    (power_request[c]),
+        .o_host_irq_set     (host_irq_set[c]),
+        /* verilator lint_off PINCONNECTEMPTY */
+        .i_ndmreset         (1'b0),
+        .i_debug_halt_req   ('0),
+        .i_debug_resume_req ('0),
+        .o_debug_halted     (),
+        .o_debug_unavailable(),
+        .i_dbg_reg_valid    ('0),
+        .i_dbg_reg_write    (1'b0),
+        .i_dbg_reg_num      ('0),
+        .i_dbg_reg_wdata    ('0),
+        .o_dbg_reg_done     (),
+        .o_dbg_reg_rdata    (),
+        .o_dbg_reg_err      (),
+        /* verilator lint_on PINCONNECTEMPTY */
+        .i_qreq_n           (i_qreq_n[c]),
+        .o_qaccept_n        (o_qaccept_n[c]),
+        .o_qdeny            (o_qdeny[c]),
+        .o_qactive          (o_qactive[c])
+    );
+  end
+
+`ifndef SYNTHESIS
+  // Every cluster has a router of its own
+  initial begin
+    assert (CLUSTERS == ROUTERS)
+    else $fatal(1, "fm_top needs one router per cluster");
+  end
+`endif
 
 endmodule

@@ -1,1 +1,2 @@
+fm_apb_regs.sv
 fm_top.sv
