@@ -1,0 +1,151 @@
+# Softmax of one 256-element Q7.8 row, end to end on cluster 0
+#include "fm_test.h"
+
+  .equ ROW_BYTES, 512
+  .equ ROW_IN, FM_TCDM_BASE
+  .equ ROW_OUT, FM_TCDM_BASE + 0x400
+
+  .text
+  .globl main
+main:
+  mv s11, ra
+
+  # row to shared memory
+  la a0, softmax_input
+  li a1, ROW_IN
+  li a2, ROW_BYTES
+  call dma_copy
+
+  li a0, ROW_IN
+  li a1, ROW_OUT
+  la a2, softmax_cycles
+  csrr t0, vlenb
+  li t1, 32
+  bne t0, t1, 1f
+  call softmax_row
+  j 2f
+1:
+  call softmax_strips
+2:
+
+  # result back to DRAM
+  li a0, ROW_OUT
+  la a1, softmax_output
+  li a2, ROW_BYTES
+  call dma_copy
+
+  # tell the host
+  li t0, FM_EBP_HOST_IRQ
+  li t1, 1
+  sw t1, 0(t0)
+
+  mv ra, s11
+  li a0, 0
+  ret
+
+# The whole row in two register groups (VLEN 256). mcycle is read before the
+# first load and after the fence that follows the last store.
+softmax_row:
+  vsetivli zero, 1, e32, m1, ta, ma
+  vmv.s.x v26, zero
+  li t0, 128
+  vsetvli zero, t0, e16, m8, ta, ma
+  addi a3, a0, 256
+  addi a4, a1, 256
+
+  csrr t5, mcycle
+  vle16.v v8, (a0)
+  vle16.v v16, (a3)
+  vredmax.vs v24, v8, v8
+  vredmax.vs v24, v16, v24
+  vmv.x.s t1, v24
+  vexp_vx 8, 8, 6
+  vexp_vx 16, 16, 6
+  vwredsumu.vs v26, v8, v26
+  vwredsumu.vs v26, v16, v26
+  vsetivli zero, 1, e32, m1, ta, ma
+  vmv.x.s t2, v26
+  vsetvli zero, t0, e16, m8, ta, ma
+  vrecmul_vx 8, 8, 7
+  vrecmul_vx 16, 16, 7
+  vse16.v v8, (a1)
+  vse16.v v16, (a4)
+  fence
+  csrr t6, mcycle
+
+  sw t5, 0(a2)
+  sw t6, 4(a2)
+  ret
+
+# Three passes over strips of VLMAX elements, for builds whose register file
+# cannot hold the row
+softmax_strips:
+  li t1, -32768
+  vsetivli zero, 1, e16, m1, ta, ma
+  vmv.s.x v24, t1
+  vsetivli zero, 1, e32, m1, ta, ma
+  vmv.s.x v26, zero
+
+  csrr t5, mcycle
+  mv a3, a0
+  li t4, 256
+3:
+  vsetvli t0, t4, e16, m8, ta, ma
+  vle16.v v8, (a3)
+  vredmax.vs v24, v8, v24
+  sub t4, t4, t0
+  slli t0, t0, 1
+  add a3, a3, t0
+  bnez t4, 3b
+  vmv.x.s t1, v24
+
+  mv a3, a0
+  mv a4, a1
+  li t4, 256
+4:
+  vsetvli t0, t4, e16, m8, ta, ma
+  vle16.v v8, (a3)
+  vexp_vx 8, 8, 6
+  vwredsumu.vs v26, v8, v26
+  vse16.v v8, (a4)
+  sub t4, t4, t0
+  slli t0, t0, 1
+  add a3, a3, t0
+  add a4, a4, t0
+  bnez t4, 4b
+  vsetivli zero, 1, e32, m1, ta, ma
+  vmv.x.s t2, v26
+
+  mv a4, a1
+  li t4, 256
+5:
+  vsetvli t0, t4, e16, m8, ta, ma
+  vle16.v v8, (a4)
+  vrecmul_vx 8, 8, 7
+  vse16.v v8, (a4)
+  sub t4, t4, t0
+  slli t0, t0, 1
+  add a4, a4, t0
+  bnez t4, 5b
+  fence
+  csrr t6, mcycle
+
+  sw t5, 0(a2)
+  sw t6, 4(a2)
+  ret
+
+#include "top_dma.inc"
+
+  .data
+  .align 6
+  .globl softmax_input
+softmax_input:
+  .zero ROW_BYTES
+  .globl softmax_output
+softmax_output:
+  .zero ROW_BYTES
+  .globl softmax_output_end
+softmax_output_end:
+  .globl softmax_cycles
+softmax_cycles:
+  .zero 8
