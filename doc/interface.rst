@@ -1460,7 +1460,7 @@ Mesh packets
 ------------
 
 Routers exchange 128-bit flits. A link carries one flit per cycle with its
-virtual network, VC, head and tail flags, and returns one credit bit per VC
+virtual network, VC, head, tail and poison flags, and returns one credit bit per VC
 per cycle. Requests and responses ride separate virtual networks, each with
 two VCs. VC 0 carries multi-flit packets (DMA and instruction-cache
 bursts) and VC 1 single-flit packets (word accesses). A packet holds its VC
@@ -1521,6 +1521,83 @@ The packed head flit type ``head_flit_t`` in the RTL package is the
 normative bit layout. A single-word request or response carries its data
 in the head flit. A burst write request and a burst read response carry
 one data flit per beat after the head.
+
+Protocol rules
+--------------
+
+The mesh protocol and the shared-memory bank pipeline were model-checked
+before their RTL was written. The rules below came out of that work, and
+the RTL follows them.
+
+Network interface
+~~~~~~~~~~~~~~~~~
+
+M-1. The NI keeps a count of outstanding requests for each epoch value. The
+counts are outside the cluster reset. A request increments the count of its
+epoch when its head flit is sent, and the count is decremented when the head of
+its response arrives, whether the response is delivered or absorbed.
+
+M-2. The epoch bit flips when the cluster reset is asserted. After the reset
+request ends, the NI keeps the cluster in reset while the count of the current
+epoch is nonzero. Releasing it earlier lets a response from two resets ago match
+a new request (see the design review, R-3).
+
+M-3. A response whose epoch differs from the current one, or that arrives while
+the cluster is in reset, is absorbed whole by the NI, including its data flits.
+
+M-4. A requester issues a request only when it has reserved room for the whole
+response. An error response to a read burst is shorter than the read response,
+and its arrival releases the rest of the reservation.
+
+M-5. The serving NI may wait for a credit on the response network while it holds
+a request. Nothing on the response side ever waits for the request network.
+
+M-6. An NI that has sent the head of a packet keeps its VC until the tail, also
+across a cluster reset. Write data flits that the cluster can no longer supply
+are sent with an empty byte mask, and the target writes nothing for them. The
+target answers such a request as usual, and the requester absorbs the answer as
+stale.
+
+M-7. While its cluster is in reset, the serving NI still accepts the data flits
+of an incoming write, so the VC is freed, and then answers with an error
+response. An incoming read is answered at once with a one-flit error response.
+
+M-8. When the cluster reset cuts off a read that the serving NI is answering and
+the response head has already been sent, the remaining data flits are sent with
+the error bit set. A requester treats a response with any such flit as an error
+response. If the head has not been sent yet, the answer is a one-flit error
+response. A write whose TCDM access was complete before the reset gets its
+normal write response.
+
+The error bit of a data flit is the link's ``poison`` flag. A poisoned write
+data flit writes nothing.
+
+Shared-memory bank
+~~~~~~~~~~~~~~~~~~
+
+T-1. A request granted in cycle t accesses the SRAM in cycle t+1, and its
+response is valid in cycle t+2.
+
+T-2. A partial-word write or AMO granted in cycle t reads the word in cycle t+1
+and writes the merged value in cycle t+2. The bank grants nothing in cycle t+1.
+Without this hold the SRAM would be read and written in one cycle.
+
+T-3. The reservation table is read, set and cleared only in the SRAM access
+cycle t+1 of a request, so it changes in grant order. A read-modify-write
+clears matching reservations in its read cycle, which is equivalent because
+the bank is held until its write.
+
+T-4. An LR replaces its hart's reservation. An SC clears its own hart's
+reservation whether it succeeds or not. A successful SC is a write and clears
+every reservation on its word.
+
+T-5. The AMO response returns the old value and the SC response returns the
+success flag, both in cycle t+2 like every other response.
+
+T-6. With round robin, a request waits for at most one grant to each other port
+on the bank, and each of those may hold the bank for two cycles. With three
+ports the model measures at most 4 cycles from request to grant, which is
+2 x (ports - 1).
 
 Reset
 -----

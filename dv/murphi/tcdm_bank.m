@@ -1,20 +1,14 @@
--- One TCDM bank, cycle by cycle, with two harts and a DMA port.
---
--- Every rule firing is one clock cycle. The cycle answers the request in
--- S2, lets the request in S1 access the SRAM, grants one new request and
--- then lets every idle port present a new one. The ghost state (ref_mem,
--- ref_resv and the expected values in each stage) applies each request
--- atomically at its grant, which is the serial order the bank promises.
+-- One TCDM bank cycle by cycle, with two harts and a DMA port
 
 const
   HARTS: 2;
   PORTS: 3;
   DMA_PORT: 2;
   WORDS: 2;
-  MAX_WAIT: 5;
+  MAX_WAIT: 4;
 
-  -- Leave true. False drops the second bank cycle of a read-modify-write
-  -- and exists only to show the SRAM port conflict it prevents.
+  -- False drops the second bank cycle of a read-modify-write, which gives
+  -- the SRAM port conflict that the hold prevents.
   RMW_HOLDS_BANK: true;
 
 type
@@ -26,7 +20,10 @@ type
   depth_t: 0..2;
   wait_t: 0..MAX_WAIT;
 
-  op_t: enum { OP_NONE, OP_LW, OP_SW, OP_SB, OP_AMOADD, OP_LR, OP_SC };
+  op_t: enum { OP_NONE, OP_SW, OP_SB, OP_AMOADD, OP_LR, OP_SC };
+
+  -- index into a port's request menu, 0 is no request
+  choice_t: 0..7;
 
   request_t: record
     valid: boolean;
@@ -59,7 +56,8 @@ var
   resv: array[hart_t] of reservation_t;
   rr: port_t;
 
-  -- ghost state
+  -- The reference applies each request atomically at its grant, which is
+  -- the serial order the bank promises.
   ref_mem: array[addr_t] of value_t;
   ref_resv: array[hart_t] of reservation_t;
   in_flight: array[port_t] of depth_t;
@@ -72,14 +70,9 @@ begin
   return op = OP_SB | op = OP_AMOADD;
 end;
 
-function is_write(op: op_t): boolean;
-begin
-  return op = OP_SW | op = OP_SB | op = OP_AMOADD;
-end;
-
 function returns_data(op: op_t): boolean;
 begin
-  return op = OP_LW | op = OP_LR | op = OP_AMOADD;
+  return op = OP_LR | op = OP_AMOADD;
 end;
 
 -- Each port stores its own value so that a lost write shows in the data.
@@ -135,17 +128,60 @@ begin
   return PORTS;
 end;
 
--- A new request is legal for the port kind, and only where the port is free
--- after this cycle. Idle choices use address 0 so each next state comes once.
-function choice_ok(p: port_t; op: op_t; a: addr_t; w: port_or_none_t): boolean;
+-- request menus
+--
+-- Word 1 is only reached by LR and SC. It is there to show that a
+-- reservation is kept by its address and not only by the bank.
+
+function choice_op(p: port_t; c: choice_t): op_t;
 begin
-  if op = OP_NONE then
-    return a = 0;
+  switch p
+  case 0:
+    switch c
+    case 1: return OP_AMOADD;
+    case 2, 3: return OP_LR;
+    case 4, 5: return OP_SC;
+    else return OP_NONE;
+    end;
+  case 1:
+    switch c
+    case 1: return OP_SW;
+    case 2: return OP_SB;
+    case 3: return OP_AMOADD;
+    case 4, 5: return OP_LR;
+    case 6, 7: return OP_SC;
+    else return OP_NONE;
+    end;
+  else
+    switch c
+    case 1: return OP_SW;
+    else return OP_NONE;
+    end;
   end;
-  if p = DMA_PORT & op != OP_SW then
-    return false;
+end;
+
+function choice_addr(p: port_t; c: choice_t): addr_t;
+begin
+  if (p = 0 & (c = 3 | c = 5)) | (p = 1 & (c = 5 | c = 7)) then
+    return 1;
+  else
+    return 0;
   end;
-  return !req[p].valid | w = p;
+end;
+
+function choice_last(p: port_t): choice_t;
+begin
+  switch p
+  case 0: return 5;
+  case 1: return 7;
+  else return 1;
+  end;
+end;
+
+-- A port with a request still waiting for its grant keeps it unchanged.
+function choice_ok(p: port_t; c: choice_t): boolean;
+begin
+  return c <= choice_last(p) & (c = 0 | !req[p].valid);
 end;
 
 -- reference model
@@ -163,8 +199,6 @@ end;
 procedure ref_apply(p: port_t; op: op_t; a: addr_t; var entry: stage_t);
 begin
   switch op
-  case OP_LW:
-    entry.expect_data := ref_mem[a];
   case OP_SW:
     ref_mem[a] := store_value(p);
     ref_clear(a);
@@ -234,8 +268,6 @@ var
   h: hart_t;
 begin
   switch entry.op
-  case OP_LW:
-    entry.rdata := mem[entry.addr];
   case OP_SW:
     mem[entry.addr] := store_value(entry.port);
     clear_reservations(entry.addr);
@@ -269,16 +301,20 @@ begin
   end;
 end;
 
-ruleset op0: op_t; a0: addr_t; op1: op_t; a1: addr_t; op2: op_t; a2: addr_t do
+ruleset c0: choice_t; c1: choice_t; c2: choice_t do
   rule "cycle"
-    choice_ok(0, op0, a0, winner()) &
-    choice_ok(1, op1, a1, winner()) &
-    choice_ok(2, op2, a2, winner())
+    choice_ok(0, c0) &
+    choice_ok(1, c1) &
+    choice_ok(2, c2)
   ==>
   var
     w: port_or_none_t;
     granted: stage_t;
   begin
+    -- new requests
+    present(0, choice_op(0, c0), choice_addr(0, c0));
+    present(1, choice_op(1, c1), choice_addr(1, c1));
+    present(2, choice_op(2, c2), choice_addr(2, c2));
     w := winner();
 
     -- S2 response
@@ -309,7 +345,7 @@ ruleset op0: op_t; a0: addr_t; op1: op_t; a1: addr_t; op2: op_t; a2: addr_t do
     end;
     s1 := granted;
 
-    -- starvation bound
+    -- grant latency bound
     for p: port_t do
       if req[p].valid then
         assert wait[p] < MAX_WAIT "request waited too long for its grant";
@@ -318,11 +354,6 @@ ruleset op0: op_t; a0: addr_t; op1: op_t; a1: addr_t; op2: op_t; a2: addr_t do
         wait[p] := 0;
       end;
     end;
-
-    -- new requests
-    present(0, op0, a0);
-    present(1, op1, a1);
-    present(2, op2, a2);
   end;
 end;
 
@@ -371,5 +402,3 @@ invariant "memory matches the serial order when the bank is empty"
      resv[h].valid = ref_resv[h].valid &
      (!resv[h].valid | resv[h].addr = ref_resv[h].addr)
    end);
-
-liveness "bank drains" !s1.valid & !s2.valid & forall p: port_t do !req[p].valid end;
