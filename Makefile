@@ -21,7 +21,7 @@ UNIT_TARGETS :=
 all: lint elab test
 
 # The test command of the README, run by continuous integration
-ci: lint elab test
+ci: lint elab test mutants
 
 include $(sort $(wildcard mk/*.mk))
 
@@ -44,7 +44,7 @@ clean:
 	rm -rf $(BUILD)
 
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?=
+MUTANT_UNITS ?= core router memtile
 mutants:
 	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit enabled"; exit 1; fi
-	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) $(MUTANT_UNITS)
+	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)

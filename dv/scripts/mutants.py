@@ -175,10 +175,8 @@ def run_one(row, build):
         lines[number] = lines[number].replace(row["old"], row["new"], 1)
         with open(path, "w") as handle:
             handle.writelines(lines)
-        folder = os.path.dirname(row["file"])
-        unit_list = os.path.join(folder, os.path.basename(folder) + ".f")
         lint = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                               "-F", "rtl/common/common.f", "-F", unit_list, "--top-module",
+                               "-F", "rtl/fm.f", "--top-module",
                                os.path.splitext(os.path.basename(row["file"]))[0]], cwd=copy,
                               capture_output=True, text=True)
         if lint.returncode != 0:
