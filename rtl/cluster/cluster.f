@@ -1,3 +1,5 @@
+fm_tcdm_reservation.sv
+fm_tcdm_bank.sv
 fm_tcdm.sv
 fm_dma.sv
 fm_ebp.sv
