@@ -12,4 +12,9 @@ fm_core_fetch.sv
 fm_core_lsu.sv
 fm_core_vorder.sv
 fm_core_csr.sv
+fm_core_hazard.sv
+fm_core_execute.sv
+fm_core_memory.sv
+fm_core_writeback.sv
+fm_core_trace.sv
 fm_core.sv

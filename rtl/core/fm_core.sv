@@ -2,13 +2,11 @@
 //
 // Five stages (fetch, decode, execute, memory, write-back) with full
 // forwarding. Execute, memory and write-back advance together, so a stall in
-// any of them holds all three and forwarding distances never change; only
-// write-back may retire in place, keeping its result for forwarding. Traps,
-// interrupts and debug entry are taken at write-back: interrupts and halt
-// requests enter the pipe as bubbles in front of the next instruction, and
-// nothing younger than a write-back instruction that may still trap touches
-// memory. Vector instructions are checked here and sent to the vector unit
-// from write-back through a four-entry queue.
+// any of them holds all three and forwarding distances never change. Traps,
+// interrupts and debug entry are taken at write-back, and nothing younger
+// than an instruction that may still trap touches memory. This level holds
+// decode, the pipeline registers, the run state and the CSRs, and the other
+// stages sit in their own modules.
 module fm_core
   import fm_pkg::*;
   import fm_core_pkg::*;
@@ -87,26 +85,14 @@ module fm_core
 
     // Power
     output logic o_sleeping,
-    output logic o_busy
+    output logic o_busy,
+
+    // Trace outputs for verification, which synthesis may leave unconnected
+    output commit_trace_t o_trace_commit,
+    output store_trace_t  o_trace_store
 );
 
-  localparam int VQ_DEPTH = 4;
-  localparam int VORDER_ENTRIES = 8;
   localparam int BHT_ENTRIES = 64;
-  localparam int VLMAX_BASE = LANES * LANE_VREG_BITS / 8;
-  localparam int OFFSET_W = 42;
-
-  typedef enum logic [1:0] {
-    BUBBLE_NONE,
-    BUBBLE_IRQ,
-    BUBBLE_HALT
-  } bubble_e;
-
-  typedef enum logic [1:0] {
-    FWD_NONE,
-    FWD_MEM,
-    FWD_WB
-  } fwd_e;
 
   typedef enum logic [1:0] {
     RUN_IDLE,
@@ -114,63 +100,6 @@ module fm_core
     RUN_HALTING,
     RUN_HALTED
   } run_e;
-
-  // Decode to execute
-  typedef struct packed {
-    bubble_e         bubble;
-    logic [2:0]      halt_cause;
-    logic [31:0]     pc;
-    logic [31:0]     pc_next;
-    logic [31:0]     insn;
-    ctrl_t           ctrl;
-    vinfo_t          vinfo;
-    logic [31:0]     tval;
-    logic [31:0]     rs1_value;
-    logic [31:0]     rs2_value;
-    fwd_e            rs1_fwd;
-    fwd_e            rs2_fwd;
-    logic            predict_taken;
-    logic [31:0]     target;
-    logic [VL_W-1:0] vl;
-    logic [10:0]     length_m1;
-    logic            vl_zero;
-  } ex_t;
-
-  // Execute to memory
-  typedef struct packed {
-    bubble_e     bubble;
-    logic [2:0]  halt_cause;
-    logic [31:0] pc;
-    logic [31:0] pc_next;
-    logic [31:0] insn;
-    ctrl_t       ctrl;
-    vinfo_t      vinfo;
-    logic [31:0] tval;
-    logic [31:0] result;
-    logic [31:0] operand;
-    vtype_t      vtype;
-    vrange_t     range;
-    logic        range_ok;
-  } mem_t;
-
-  // Memory to write-back
-  typedef struct packed {
-    bubble_e     bubble;
-    logic [2:0]  halt_cause;
-    logic [31:0] pc;
-    logic [31:0] pc_next;
-    logic [31:0] insn;
-    ctrl_t       ctrl;
-    vinfo_t      vinfo;
-    logic [31:0] tval;
-    logic [31:0] result;
-    logic [31:0] operand;
-    vtype_t      vtype;
-    vrange_t     range;
-    logic        fast;
-    logic        blocking;
-    logic        deferred;
-  } wb_t;
 
   ex_t ex_r;
   mem_t mem_r;
@@ -181,6 +110,8 @@ module fm_core
 
   // Control between stages
   logic backend_advance;
+  logic trace_hold;
+  logic trace_busy;
   logic wb_fire;
   logic wb_flush;
   logic [31:0] wb_redirect_pc;
@@ -422,94 +353,40 @@ module fm_core
 
   assign rf_raddr1 = (run_r == RUN_HALTED) ? i_dbg_reg_num[4:0] : id_ctrl.rs1;
 
-  // Hazards and forwarding
-  //
-  // A producer in execute must have its result by the end of execute, and
-  // one in memory by the end of memory. Loads, CSR reads and vector scalar
-  // results are only available from the register-file write ports, which we
-  // bypass into decode.
-  function automatic logic ready_after_execute(op_e op);
-    return op inside {OP_ALU, OP_JAL, OP_JALR, OP_DIV, OP_VSET};
-  endfunction
-
-  function automatic logic ready_after_memory(op_e op);
-    return ready_after_execute(op) || op == OP_MUL;
-  endfunction
-
-  function automatic logic is_load(op_e op);
-    return op == OP_LOAD || op == OP_AMO;
-  endfunction
-
-  logic ex_writes;
-  logic mem_writes;
-  logic wb_writes;
+  // Operands and interlocks
+  logic id_vector;
   logic id_hazard;
   fwd_e rs1_fwd;
   fwd_e rs2_fwd;
   logic [31:0] rs1_value;
   logic [31:0] rs2_value;
 
-  assign ex_writes  = ex_valid_r && ex_r.ctrl.rd_we;
-  assign mem_writes = mem_valid_r && mem_r.ctrl.rd_we;
-  assign wb_writes  = wb_valid_r && wb_r.ctrl.rd_we;
+  assign id_vector = id_ctrl.op inside {OP_VECTOR, OP_VSET} || scalar_ctrl.op == OP_VECTOR;
 
-  always_comb begin
-    logic [1:0][4:0] sources;
-    logic [1:0] used;
-    logic [1:0][31:0] files;
-    fwd_e [1:0] forward;
-    logic [1:0][31:0] values;
-    logic stall;
-
-    sources = {id_ctrl.rs2, id_ctrl.rs1};
-    used = {id_ctrl.rs2_used, id_ctrl.rs1_used};
-    files = {rf_rdata2, rf_rdata1};
-    stall = 1'b0;
-    for (int index = 0; index < 2; index++) begin
-      forward[index] = FWD_NONE;
-      values[index]  = files[index];
-      if (used[index] && sources[index] != 5'd0) begin
-        if (ex_writes && ex_r.ctrl.rd == sources[index]) begin
-          if (ready_after_execute(ex_r.ctrl.op)) forward[index] = FWD_MEM;
-          else stall = 1'b1;
-        end else if (mem_writes && mem_r.ctrl.rd == sources[index]) begin
-          if (ready_after_memory(mem_r.ctrl.op)) forward[index] = FWD_WB;
-          else stall = 1'b1;
-        end else if (wb_writes && wb_r.ctrl.rd == sources[index]) begin
-          if (rf_we_a && rf_waddr_a == sources[index]) values[index] = rf_wdata_a;
-          else stall = 1'b1;
-        end else if (load_pending[sources[index]]) begin
-          if (load_we && load_rd == sources[index]) values[index] = load_data;
-          else stall = 1'b1;
-        end
-      end
-    end
-
-    // A younger write must not land before an older load's data
-    if (id_ctrl.rd_we) begin
-      if (load_pending[id_ctrl.rd] || (ex_writes && is_load(
-              ex_r.ctrl.op
-          ) && ex_r.ctrl.rd == id_ctrl.rd) || (mem_writes && is_load(
-              mem_r.ctrl.op
-          ) && mem_r.ctrl.rd == id_ctrl.rd) || (wb_writes && is_load(
-              wb_r.ctrl.op
-          ) && wb_r.ctrl.rd == id_ctrl.rd)) begin
-        stall = 1'b1;
-      end
-    end
-
-    // Vector legality needs the vtype of an older vset once it has left execute
-    if ((id_ctrl.op == OP_VECTOR || id_ctrl.op == OP_VSET || scalar_ctrl.op == OP_VECTOR) &&
-        ex_valid_r && ex_r.ctrl.op == OP_VSET) begin
-      stall = 1'b1;
-    end
-
-    id_hazard = stall;
-    rs1_fwd   = forward[0];
-    rs2_fwd   = forward[1];
-    rs1_value = values[0];
-    rs2_value = values[1];
-  end
+  fm_core_hazard u_hazard (
+      .i_id_ctrl     (id_ctrl),
+      .i_id_vector   (id_vector),
+      .i_ex_valid    (ex_valid_r),
+      .i_ex_ctrl     (ex_r.ctrl),
+      .i_mem_valid   (mem_valid_r),
+      .i_mem_ctrl    (mem_r.ctrl),
+      .i_wb_valid    (wb_valid_r),
+      .i_wb_ctrl     (wb_r.ctrl),
+      .i_rf_rdata1   (rf_rdata1),
+      .i_rf_rdata2   (rf_rdata2),
+      .i_rf_we_a     (rf_we_a),
+      .i_rf_waddr_a  (rf_waddr_a),
+      .i_rf_wdata_a  (rf_wdata_a),
+      .i_load_we     (load_we),
+      .i_load_rd     (load_rd),
+      .i_load_data   (load_data),
+      .i_load_pending(load_pending),
+      .o_stall       (id_hazard),
+      .o_rs1_fwd     (rs1_fwd),
+      .o_rs2_fwd     (rs2_fwd),
+      .o_rs1_value   (rs1_value),
+      .o_rs2_value   (rs2_value)
+  );
 
   // Vector lengths for the range check
   logic [VL_W-1:0] effective_vl;
@@ -536,456 +413,109 @@ module fm_core
   // Execute
   // ---------------------------------------------------------------------------
 
-  logic [31:0] ex_rs1;
-  logic [31:0] ex_rs2;
-  logic [31:0] alu_a;
-  logic [31:0] alu_b;
-  logic [31:0] alu_result;
-  logic branch_taken;
   logic ex_done;
   logic [31:0] ex_result;
   logic [31:0] ex_operand;
   vtype_t ex_vtype;
   vrange_t ex_range;
   logic ex_range_ok;
-
-  always_comb begin
-    unique case (ex_r.rs1_fwd)
-      FWD_MEM: ex_rs1 = mem_r.result;
-      FWD_WB:  ex_rs1 = wb_r.result;
-      default: ex_rs1 = ex_r.rs1_value;
-    endcase
-    unique case (ex_r.rs2_fwd)
-      FWD_MEM: ex_rs2 = mem_r.result;
-      FWD_WB:  ex_rs2 = wb_r.result;
-      default: ex_rs2 = ex_r.rs2_value;
-    endcase
-  end
-
-  assign alu_a = ex_r.ctrl.a_pc ? ex_r.pc : ex_r.ctrl.a_zero ? '0 : ex_rs1;
-  assign alu_b = ex_r.ctrl.b_imm ? ex_r.ctrl.imm : ex_rs2;
-
-  fm_core_alu u_alu (
-      .i_op           (ex_r.ctrl.alu_op),
-      .i_a            (alu_a),
-      .i_b            (alu_b),
-      .o_result       (alu_result),
-      .i_branch_funct3(ex_r.ctrl.funct3),
-      .i_rs1          (ex_rs1),
-      .i_rs2          (ex_rs2),
-      .o_branch_taken (branch_taken)
-  );
-
-  // Multiply, divide and the strided range product
-  logic ex_active;
-  logic ex_strided;
-  logic mul_valid;
-  logic mul_ready;
-  logic [63:0] mul_sum;
-  logic [33:0] mul_product;
   logic mul_busy;
-  logic div_ready;
-  logic [31:0] div_result;
   logic div_busy;
 
-  assign ex_active = ex_valid_r && ex_r.bubble == BUBBLE_NONE && !ex_r.ctrl.exc;
-  assign ex_strided = ex_active && ex_r.ctrl.op == OP_VECTOR && ex_r.vinfo.mem == VMEM_STRIDED &&
-                      !ex_r.vl_zero;
-  assign mul_valid = ex_active && (ex_r.ctrl.op == OP_MUL) || ex_strided;
-
-  fm_core_mul u_mul (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (mul_valid),
-      .i_advance(backend_advance),
-      .i_kill   (wb_flush),
-      .i_funct  (ex_r.ctrl.funct3[1:0]),
-      .i_stride (ex_strided),
-      .i_a      (ex_strided ? ex_rs2 : ex_rs1),
-      .i_b      (ex_strided ? 32'(ex_r.vl - VL_W'(1)) : ex_rs2),
-      .o_ready  (mul_ready),
-      .o_sum    (mul_sum),
-      .o_product(mul_product),
-      .o_busy   (mul_busy)
+  fm_core_execute #(
+      .LANES(LANES)
+  ) u_execute (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_ex_valid   (ex_valid_r),
+      .i_ex         (ex_r),
+      .i_mem_result (mem_r.result),
+      .i_wb_result  (wb_r.result),
+      .i_advance    (backend_advance),
+      .i_flush      (wb_flush),
+      .o_done       (ex_done),
+      .o_result     (ex_result),
+      .o_operand    (ex_operand),
+      .o_vtype      (ex_vtype),
+      .o_range      (ex_range),
+      .o_range_ok   (ex_range_ok),
+      .o_redirect   (ex_redirect),
+      .o_redirect_pc(ex_redirect_pc),
+      .o_bht_update (bht_update),
+      .o_bht_taken  (bht_update_taken),
+      .o_mul_busy   (mul_busy),
+      .o_div_busy   (div_busy)
   );
 
-  fm_core_div u_div (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_valid  (ex_active && ex_r.ctrl.op == OP_DIV),
-      .i_advance(backend_advance),
-      .i_kill   (wb_flush),
-      .i_funct  (ex_r.ctrl.funct3[1:0]),
-      .i_a      (ex_rs1),
-      .i_b      (ex_rs2),
-      .o_ready  (div_ready),
-      .o_result (div_result),
-      .o_busy   (div_busy)
-  );
-
-  // The strided offset is registered once the product is in, and the range
-  // is formed in the following cycle.
-  logic offset_valid_r;
-  logic signed [OFFSET_W-1:0] offset_r;
-  logic signed [OFFSET_W-1:0] range_low;
-  logic signed [OFFSET_W-1:0] range_high;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || wb_flush || backend_advance) begin
-      offset_valid_r <= 1'b0;
-    end else if (ex_strided && mul_ready && !offset_valid_r) begin
-      offset_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ex_strided && mul_ready && !offset_valid_r) begin
-      offset_r <= OFFSET_W'($signed(mul_sum)) + (OFFSET_W'($signed(mul_product)) <<< 16);
-    end
-  end
-
-  assign range_low  = $signed({10'b0, ex_rs1}) + ((offset_r < 0) ? offset_r : OFFSET_W'(0));
-  assign range_high = $signed({10'b0, ex_rs1}) + ((offset_r < 0) ? OFFSET_W'(0) : offset_r);
-
-  // Range of a vector memory access
-  logic [32:0] unit_last;
-  logic base_aligned;
-  logic stride_aligned;
-
-  assign unit_last = {1'b0, ex_rs1} + {22'b0, ex_r.length_m1};
-
-  always_comb begin
-    unique case (ex_r.vinfo.eew_log)
-      2'd0: begin
-        base_aligned   = 1'b1;
-        stride_aligned = 1'b1;
-      end
-      2'd1: begin
-        base_aligned   = !ex_rs1[0];
-        stride_aligned = !ex_rs2[0];
-      end
-      default: begin
-        base_aligned   = (ex_rs1[1:0] == 2'b00);
-        stride_aligned = (ex_rs2[1:0] == 2'b00);
-      end
-    endcase
-  end
-
-  always_comb begin
-    ex_range = '0;
-    ex_range.first = ex_rs1;
-    ex_range_ok = 1'b0;
-    unique case (ex_r.vinfo.mem)
-      VMEM_UNIT: begin
-        ex_range.empty = ex_r.vl_zero;
-        ex_range.last = unit_last[31:0];
-        ex_range_ok = base_aligned && !unit_last[32];
-      end
-      VMEM_STRIDED: begin
-        ex_range.empty = ex_r.vl_zero;
-        ex_range.first = range_low[31:0];
-        ex_range.last = range_high[31:0] | 32'((1 << ex_r.vinfo.eew_log) - 1);
-        ex_range_ok = base_aligned && stride_aligned && (range_low[OFFSET_W-1:32] == '0) &&
-                      (range_high[OFFSET_W-1:32] == '0);
-      end
-      default: ex_range.all = 1'b1;
-    endcase
-  end
-
-  // vsetvl, vsetvli and vsetivli
-  logic [31:0] vset_request;
-  logic [31:0] vset_avl;
-  logic vset_legal;
-  logic [VL_W-1:0] vset_vlmax;
-  logic [VL_W-1:0] vset_vl;
-
-  always_comb begin
-    if (ex_r.insn[31:30] == 2'b11) begin
-      vset_request = {22'b0, ex_r.insn[29:20]};
-      vset_avl = {27'b0, ex_r.insn[19:15]};
-    end else begin
-      vset_request = ex_r.insn[31] ? ex_rs2 : {21'b0, ex_r.insn[30:20]};
-      if (ex_r.ctrl.rs1 != 5'd0) vset_avl = ex_rs1;
-      else if (ex_r.ctrl.rd != 5'd0) vset_avl = '1;
-      else vset_avl = 32'(ex_r.vl);
-    end
-  end
-
-  assign vset_legal = (vset_request[31:8] == '0) && (vset_request[5:3] <= 3'd2) && !vset_request[2];
-  assign vset_vlmax = VL_W'((VLMAX_BASE << vset_request[1:0]) >> vset_request[4:3]);
-  assign vset_vl = !vset_legal ? '0 : (vset_avl > 32'(vset_vlmax)) ? vset_vlmax : VL_W'(vset_avl);
-
-  always_comb begin
-    ex_vtype = '0;
-    if (vset_legal) begin
-      ex_vtype.vma   = vset_request[7];
-      ex_vtype.vta   = vset_request[6];
-      ex_vtype.vsew  = vset_request[5:3];
-      ex_vtype.vlmul = vset_request[2:0];
-    end else begin
-      ex_vtype.vill = 1'b1;
-    end
-  end
-
-  // Result, redirect and completion
-  logic mispredict;
-
-  always_comb begin
-    ex_result  = alu_result;
-    ex_operand = ex_rs2;
-    unique case (ex_r.ctrl.op)
-      OP_JAL, OP_JALR: ex_result = ex_r.pc_next;
-      OP_DIV: ex_result = div_result;
-      OP_VSET: ex_result = 32'(vset_vl);
-      OP_CSR: ex_result = ex_r.ctrl.funct3[2] ? {27'b0, ex_r.ctrl.rs1} : ex_rs1;
-      OP_VECTOR: ex_result = ex_rs1;
-      OP_MUL: begin
-        if (ex_r.ctrl.funct3[1:0] == 2'b00) begin
-          ex_result  = mul_sum[31:0];
-          ex_operand = {mul_product[15:0], 16'b0};
-        end else begin
-          ex_result  = mul_sum[63:32];
-          ex_operand = mul_product[31:0];
-        end
-      end
-      default: ;
-    endcase
-  end
-
-  always_comb begin
-    ex_done = 1'b1;
-    if (ex_active) begin
-      unique case (ex_r.ctrl.op)
-        OP_MUL: ex_done = mul_ready;
-        OP_DIV: ex_done = div_ready;
-        OP_VECTOR: ex_done = !ex_strided || offset_valid_r;
-        default: ;
-      endcase
-    end
-  end
-
-  assign mispredict = (ex_r.ctrl.op == OP_BRANCH) && (branch_taken != ex_r.predict_taken);
-  assign ex_redirect = ex_active && backend_advance && !wb_flush &&
-                       (mispredict || ex_r.ctrl.op == OP_JALR);
-  assign ex_redirect_pc = (ex_r.ctrl.op == OP_JALR) ? {alu_result[31:1], 1'b0} :
-                          branch_taken ? ex_r.target : ex_r.pc_next;
-
-  assign bht_update = ex_active && backend_advance && !wb_flush && ex_r.ctrl.op == OP_BRANCH;
   assign bht_update_index = ex_r.pc[$clog2(BHT_ENTRIES):1];
-  assign bht_update_taken = branch_taken;
 
   // ---------------------------------------------------------------------------
   // Memory
   // ---------------------------------------------------------------------------
 
-  logic mem_active;
-  logic mem_access;
-  logic mem_issued_r;
-  logic lsu_fault;
-  logic [4:0] lsu_fault_cause;
-  logic lsu_blocking;
-  logic lsu_issued;
+  wb_t wb_next;
   logic lsu_stall;
   logic lsu_wait_load;
-  logic vector_fast;
-  logic wb_blocks_younger;
-  logic order_overlap;
-  logic issue_enable;
-  logic blocking_rsp_valid;
-  logic [31:0] blocking_rsp_data;
-  logic blocking_rsp_err;
-  logic blocking_rsp_cancelled;
-  logic lsu_outstanding;
-  logic store_pending;
-  logic posted_pending;
-  logic [31:0] mem_final;
-  logic mem_vector_access;
-
-  assign mem_active = mem_valid_r && mem_r.bubble == BUBBLE_NONE && !mem_r.ctrl.exc;
-  assign mem_access = mem_active &&
-                      (mem_r.ctrl.op inside {OP_LOAD, OP_STORE, OP_AMO}) && !mem_issued_r;
-  assign mem_vector_access = mem_active && mem_r.ctrl.op == OP_VECTOR && mem_r.vinfo.mem != VMEM_NONE;
-
-  // Nothing younger may reach memory while write-back can still trap or
-  // redirect, or while an older vector access covers the same bytes.
-  always_comb begin
-    wb_blocks_younger = 1'b0;
-    if (wb_valid_r) begin
-      if (wb_r.bubble != BUBBLE_NONE || wb_r.ctrl.exc || wb_r.blocking) wb_blocks_younger = 1'b1;
-      if (wb_r.ctrl.op inside {OP_CSR, OP_MRET, OP_FENCE, OP_FENCE_I}) wb_blocks_younger = 1'b1;
-      if (wb_r.ctrl.op == OP_VECTOR && (wb_r.vinfo.needs_vstart0 || wb_r.vinfo.scalar_result)) begin
-        wb_blocks_younger = 1'b1;
-      end
-    end
-  end
-
+  logic order_stall;
   logic wb_vector_access;
-  vrange_t wb_pending_range;
   logic order_push;
   logic order_full;
   logic order_empty;
-
-  assign wb_vector_access = wb_valid_r && wb_r.bubble == BUBBLE_NONE && !wb_r.ctrl.exc &&
-                            wb_r.ctrl.op == OP_VECTOR && wb_r.vinfo.mem != VMEM_NONE;
-
-  always_comb begin
-    wb_pending_range = wb_r.range;
-    if (!wb_r.fast) wb_pending_range.all = 1'b1;
-  end
-
-  fm_core_vorder #(
-      .ENTRIES(VORDER_ENTRIES)
-  ) u_vorder (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_push         (order_push),
-      .i_push_range   (wb_pending_range),
-      .i_retire       (i_vmem_retire),
-      .o_full         (order_full),
-      .o_empty        (order_empty),
-      .i_pending_valid(wb_vector_access),
-      .i_pending_range(wb_pending_range),
-      .i_first        ({mem_r.result[31:2], 2'b00}),
-      .i_last         ({mem_r.result[31:2], 2'b11}),
-      .o_overlap      (order_overlap)
-  );
-
-  assign issue_enable = !wb_blocks_younger && !order_overlap;
-
-  fm_core_lsu #(
-      .CLUSTERS  (CLUSTERS),
-      .TCDM_BYTES(TCDM_BYTES),
-      .L2_BYTES  (L2_BYTES)
-  ) u_lsu (
-      .i_clk                   (i_clk),
-      .i_rst_n                 (i_rst_n),
-      .i_cluster_id            (i_cluster_id),
-      .i_valid                 (mem_access),
-      .i_store                 (mem_r.ctrl.op == OP_STORE || mem_r.ctrl.op == OP_AMO),
-      .i_amo                   (mem_r.ctrl.op == OP_AMO ? mem_r.ctrl.amo : AMO_NONE),
-      .i_size                  (mem_r.ctrl.op == OP_AMO ? 2'd2 : mem_r.ctrl.funct3[1:0]),
-      .i_sign                  (!mem_r.ctrl.funct3[2]),
-      .i_rd                    (mem_r.ctrl.rd_we ? mem_r.ctrl.rd : 5'd0),
-      .i_addr                  (mem_r.result),
-      .i_wdata                 (mem_r.operand),
-      .i_issue_enable          (issue_enable),
-      .o_fault                 (lsu_fault),
-      .o_fault_cause           (lsu_fault_cause),
-      .o_blocking              (lsu_blocking),
-      .o_issued                (lsu_issued),
-      .o_stall                 (lsu_stall),
-      .o_wait_load             (lsu_wait_load),
-      .i_vector                (mem_vector_access),
-      .i_vector_store          (mem_r.vinfo.mem_store),
-      .i_vector_first          (mem_r.range.first),
-      .i_vector_last           (mem_r.range.last),
-      .o_vector_fast           (vector_fast),
-      .i_pmp_cfg               (pmp_cfg),
-      .i_pmp_addr              (pmp_addr),
-      .i_data_priv             (data_priv),
-      .o_dmem_valid            (o_dmem_valid),
-      .o_dmem_req              (o_dmem_req),
-      .i_dmem_ready            (i_dmem_ready),
-      .i_dmem_rsp_valid        (i_dmem_rsp_valid),
-      .i_dmem_rsp              (i_dmem_rsp),
-      .i_posted_ack            (i_posted_ack),
-      .o_blocking_rsp_valid    (blocking_rsp_valid),
-      .o_blocking_rsp_data     (blocking_rsp_data),
-      .o_blocking_rsp_err      (blocking_rsp_err),
-      .o_blocking_rsp_cancelled(blocking_rsp_cancelled),
-      .o_load_we               (load_we),
-      .o_load_rd               (load_rd),
-      .o_load_data             (load_data),
-      .o_load_pending          (load_pending),
-      .o_outstanding           (lsu_outstanding),
-      .o_store_pending         (store_pending),
-      .o_posted_pending        (posted_pending)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || backend_advance || wb_flush) begin
-      mem_issued_r <= 1'b0;
-    end else if (lsu_issued) begin
-      mem_issued_r <= 1'b1;
-    end
-  end
-
-  // A blocking response can come back while its instruction is still held in
-  // the memory stage behind a multi-cycle execute, so we park it for
-  // write-back. Only one blocking access is ever outstanding.
-  logic parked_valid_r;
-  logic [31:0] parked_data_r;
-  logic parked_err_r;
-  logic parked_cancelled_r;
   logic rsp_valid;
   logic [31:0] rsp_data;
   logic rsp_err;
   logic rsp_cancelled;
-  logic wb_waits_blocking;
+  logic lsu_outstanding;
+  logic store_pending;
+  logic posted_pending;
 
-  assign wb_waits_blocking = wb_valid_r && wb_r.blocking && wb_r.bubble == BUBBLE_NONE && !wb_r.ctrl.exc;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || wb_flush || wb_fire) begin
-      parked_valid_r <= 1'b0;
-    end else if (blocking_rsp_valid && !wb_waits_blocking) begin
-      parked_valid_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (blocking_rsp_valid && !wb_waits_blocking) begin
-      parked_data_r <= blocking_rsp_data;
-      parked_err_r <= blocking_rsp_err;
-      parked_cancelled_r <= blocking_rsp_cancelled;
-    end
-  end
-
-  assign rsp_valid = blocking_rsp_valid || parked_valid_r;
-  assign rsp_data = parked_valid_r ? parked_data_r : blocking_rsp_data;
-  assign rsp_err = parked_valid_r ? parked_err_r : blocking_rsp_err;
-  assign rsp_cancelled = parked_valid_r ? parked_cancelled_r : blocking_rsp_cancelled;
-
-  // The multiplier's last addition
-  assign mem_final = (mem_r.ctrl.op == OP_MUL) ? mem_r.result + mem_r.operand : mem_r.result;
-
-  // Write-back entry
-  wb_t  wb_next;
-  logic mem_blocking_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || backend_advance || wb_flush) begin
-      mem_blocking_r <= 1'b0;
-    end else if (lsu_issued) begin
-      mem_blocking_r <= lsu_blocking;
-    end
-  end
-
-  always_comb begin
-    wb_next.bubble = mem_r.bubble;
-    wb_next.halt_cause = mem_r.halt_cause;
-    wb_next.pc = mem_r.pc;
-    wb_next.pc_next = mem_r.pc_next;
-    wb_next.insn = mem_r.insn;
-    wb_next.ctrl = mem_r.ctrl;
-    wb_next.vinfo = mem_r.vinfo;
-    wb_next.tval = mem_r.tval;
-    wb_next.result = mem_final;
-    wb_next.operand = mem_r.operand;
-    wb_next.vtype = mem_r.vtype;
-    wb_next.range = mem_r.range;
-    wb_next.fast = mem_r.range_ok && vector_fast && (mem_r.vinfo.mem != VMEM_INDEXED);
-    wb_next.blocking = (lsu_issued && lsu_blocking) || (mem_issued_r && mem_blocking_r);
-    wb_next.deferred = (lsu_issued && !lsu_blocking && is_load(mem_r.ctrl.op)) ||
-        (mem_issued_r && !mem_blocking_r && is_load(mem_r.ctrl.op));
-    if (mem_r.range.empty && mem_r.vinfo.mem != VMEM_INDEXED) wb_next.fast = 1'b1;
-    if (mem_access && lsu_fault) begin
-      wb_next.ctrl.exc = 1'b1;
-      wb_next.ctrl.cause = lsu_fault_cause;
-      wb_next.ctrl.rd_we = 1'b0;
-      wb_next.tval = mem_r.result;
-    end
-  end
+  fm_core_memory #(
+      .CLUSTERS  (CLUSTERS),
+      .TCDM_BYTES(TCDM_BYTES),
+      .L2_BYTES  (L2_BYTES)
+  ) u_memory (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cluster_id      (i_cluster_id),
+      .i_mem_valid       (mem_valid_r),
+      .i_mem             (mem_r),
+      .i_wb_valid        (wb_valid_r),
+      .i_wb              (wb_r),
+      .i_advance         (backend_advance),
+      .i_flush           (wb_flush),
+      .i_wb_fire         (wb_fire),
+      .o_wb_next         (wb_next),
+      .o_stall           (lsu_stall),
+      .o_wait_load       (lsu_wait_load),
+      .o_order_stall     (order_stall),
+      .i_pmp_cfg         (pmp_cfg),
+      .i_pmp_addr        (pmp_addr),
+      .i_data_priv       (data_priv),
+      .o_wb_vector_access(wb_vector_access),
+      .i_order_push      (order_push),
+      .i_vmem_retire     (i_vmem_retire),
+      .o_order_full      (order_full),
+      .o_order_empty     (order_empty),
+      .o_dmem_valid      (o_dmem_valid),
+      .o_dmem_req        (o_dmem_req),
+      .i_dmem_ready      (i_dmem_ready),
+      .i_dmem_rsp_valid  (i_dmem_rsp_valid),
+      .i_dmem_rsp        (i_dmem_rsp),
+      .o_dmem_cancel     (o_dmem_cancel),
+      .i_cancel_request  (i_debug_halt_req || irq_pending && irq_enabled),
+      .i_posted_ack      (i_posted_ack),
+      .o_rsp_valid       (rsp_valid),
+      .o_rsp_data        (rsp_data),
+      .o_rsp_err         (rsp_err),
+      .o_rsp_cancelled   (rsp_cancelled),
+      .o_load_we         (load_we),
+      .o_load_rd         (load_rd),
+      .o_load_data       (load_data),
+      .o_load_pending    (load_pending),
+      .o_outstanding     (lsu_outstanding),
+      .o_store_pending   (store_pending),
+      .o_posted_pending  (posted_pending)
+  );
 
   // ---------------------------------------------------------------------------
   // Write-back
@@ -1004,242 +534,72 @@ module fm_core
   logic [VSTART_W-1:0] wb_vstart;
   logic wb_vector_dirty;
   logic wb_sleeping;
-  logic vq_push;
-  logic vq_ready;
-  logic vq_empty;
-  logic vwait_r;
-  logic vpushed_r;
-  logic sleeping_r;
-  logic wb_serial;
-  logic wb_vector_stall;
   logic wb_wfi_enter;
-  logic drained;
-  vinsn_t vq_entry;
+  logic wb_vector_stall;
+  logic vq_push;
+  logic vq_empty;
 
-  assign drained   = !lsu_outstanding && !posted_pending && vq_empty && i_vec_idle;
-  assign wb_serial = (wb_r.vinfo.mem != VMEM_NONE) && (!wb_r.fast || csr_vstart != '0);
-
-  always_comb begin
-    vq_entry.insn = wb_r.insn;
-    vq_entry.rs1 = wb_r.result;
-    vq_entry.rs2 = wb_r.operand;
-    vq_entry.vl = csr_vl;
-    vq_entry.vtype = csr_vtype;
-    vq_entry.vstart = csr_vstart;
-    vq_entry.serial = wb_serial;
-    vq_entry.scalar_result = wb_r.vinfo.scalar_result;
-  end
-
-  always_comb begin
-    wb_ready = 1'b1;
-    wb_retire = 1'b0;
-    wb_flush = 1'b0;
-    wb_redirect_pc = wb_r.pc_next;
-    wb_fence_i = 1'b0;
-    wb_trap = 1'b0;
-    wb_trap_interrupt = 1'b0;
-    wb_trap_cause = wb_r.ctrl.cause;
-    wb_trap_tval = wb_r.tval;
-    wb_mret = 1'b0;
-    wb_csr_access = 1'b0;
-    wb_vset = 1'b0;
-    wb_vstart_write = 1'b0;
-    wb_vstart = '0;
-    wb_vector_dirty = 1'b0;
-    wb_sleeping = 1'b0;
-    wb_vector_stall = 1'b0;
-    wb_wfi_enter = 1'b0;
-    halt_enter = 1'b0;
-    halt_enter_cause = DCAUSE_HALTREQ;
-    halt_enter_pc = wb_r.pc[31:1];
-    vq_push = 1'b0;
-    rf_we_a = 1'b0;
-    rf_waddr_a = wb_r.ctrl.rd;
-    rf_wdata_a = wb_r.result;
-    order_push = 1'b0;
-
-    if (!wb_valid_r) begin
-      wb_ready = 1'b1;
-    end else if (wb_r.bubble == BUBBLE_IRQ) begin
-      if (irq_pending && irq_enabled && !dcsr_step) begin
-        wb_trap = 1'b1;
-        wb_trap_interrupt = 1'b1;
-        wb_trap_cause = irq_cause;
-        wb_trap_tval = '0;
-      end
-    end else if (wb_r.bubble == BUBBLE_HALT) begin
-      halt_enter = 1'b1;
-      halt_enter_cause = wb_r.halt_cause;
-    end else if (wb_r.ctrl.exc) begin
-      if (wb_r.ctrl.cause == CAUSE_BREAKPOINT && ebreak_debug) begin
-        halt_enter = 1'b1;
-        halt_enter_cause = DCAUSE_EBREAK;
-      end else begin
-        wb_trap = 1'b1;
-      end
-    end else if (wb_r.blocking) begin
-      wb_ready = rsp_valid;
-      if (rsp_valid) begin
-        if (rsp_cancelled) begin
-          if (i_debug_halt_req) begin
-            halt_enter = 1'b1;
-          end else if (irq_pending && irq_enabled) begin
-            wb_trap = 1'b1;
-            wb_trap_interrupt = 1'b1;
-            wb_trap_cause = irq_cause;
-            wb_trap_tval = '0;
-          end else begin
-            wb_flush = 1'b1;
-            wb_redirect_pc = wb_r.pc;
-          end
-        end else if (rsp_err) begin
-          wb_trap = 1'b1;
-          wb_trap_cause = (wb_r.ctrl.op == OP_LOAD || wb_r.ctrl.amo == AMO_LR) ? CAUSE_LOAD_ACCESS :
-                          CAUSE_STORE_ACCESS;
-          wb_trap_tval = wb_r.result;
-        end else begin
-          wb_retire = 1'b1;
-          rf_we_a = wb_r.ctrl.rd_we && wb_r.ctrl.op != OP_STORE;
-          rf_wdata_a = rsp_data;
-        end
-      end
-    end else begin
-      unique case (wb_r.ctrl.op)
-        OP_CSR: begin
-          wb_csr_access = 1'b1;
-          if (csr_illegal) begin
-            wb_trap = 1'b1;
-            wb_trap_cause = CAUSE_ILLEGAL;
-          end else begin
-            wb_retire = 1'b1;
-            rf_we_a = wb_r.ctrl.rd_we;
-            rf_wdata_a = csr_rdata;
-            wb_flush = csr_write_effect;
-          end
-        end
-        OP_MRET: begin
-          wb_retire = 1'b1;
-          wb_mret = 1'b1;
-          wb_flush = 1'b1;
-          wb_redirect_pc = mepc;
-        end
-        OP_WFI: begin
-          if (irq_pending || i_debug_halt_req || dcsr_step) begin
-            wb_retire = 1'b1;
-          end else begin
-            wb_ready = 1'b0;
-            wb_sleeping = 1'b1;
-          end
-        end
-        OP_FENCE: begin
-          wb_ready  = drained;
-          wb_retire = drained;
-        end
-        OP_FENCE_I: begin
-          wb_ready   = drained;
-          wb_retire  = drained;
-          wb_flush   = drained;
-          wb_fence_i = drained;
-        end
-        OP_VSET: begin
-          wb_retire = 1'b1;
-          rf_we_a = wb_r.ctrl.rd_we;
-          wb_vset = 1'b1;
-          wb_vstart_write = 1'b1;
-          wb_vector_dirty = 1'b1;
-        end
-        OP_VECTOR: begin
-          if (wb_r.vinfo.needs_vstart0 && csr_vstart != '0) begin
-            wb_trap = 1'b1;
-            wb_trap_cause = CAUSE_ILLEGAL;
-          end else if (vwait_r || vpushed_r && (wb_serial || wb_r.vinfo.scalar_result)) begin
-            wb_ready = i_vdone_valid;
-            wb_vector_stall = !i_vdone_valid;
-            if (i_vdone_valid) begin
-              if (i_vdone.fault) begin
-                wb_trap = 1'b1;
-                wb_trap_cause = {1'b0, i_vdone.cause};
-                wb_trap_tval = i_vdone.tval;
-                wb_vstart_write = 1'b1;
-                wb_vstart = i_vdone.index;
-              end else begin
-                wb_retire = 1'b1;
-                rf_we_a = wb_r.ctrl.rd_we;
-                rf_wdata_a = i_vdone.result;
-              end
-            end
-          end else if (vpushed_r) begin
-            wb_retire = 1'b1;
-          end else begin
-            vq_push = vq_ready && !(wb_vector_access && order_full);
-            wb_vector_stall = !vq_push;
-            order_push = vq_push && wb_vector_access;
-            if (vq_push) begin
-              wb_vstart_write = 1'b1;
-              wb_vector_dirty = wb_r.vinfo.writes_vreg;
-            end
-            if (wb_serial || wb_r.vinfo.scalar_result) begin
-              wb_ready = 1'b0;
-            end else begin
-              wb_ready  = vq_push;
-              wb_retire = vq_push;
-            end
-          end
-        end
-        default: begin
-          wb_retire = 1'b1;
-          rf_we_a   = wb_r.ctrl.rd_we && !wb_r.deferred;
-        end
-      endcase
-    end
-
-    if (wb_trap || halt_enter) begin
-      wb_flush = 1'b1;
-      wb_redirect_pc = mtvec;
-      wb_retire = 1'b0;
-      rf_we_a = 1'b0;
-    end
-    if (!wb_ready) rf_we_a = 1'b0;
-    wb_wfi_enter = wb_sleeping && !sleeping_r;
-  end
-
-  // A serialized or scalar-returning instruction waits for its completion.
-  // Any vector instruction is pushed once even if write-back has to wait
-  // for execute or memory.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || wb_fire) begin
-      vwait_r   <= 1'b0;
-      vpushed_r <= 1'b0;
-    end else if (vq_push) begin
-      vwait_r   <= wb_serial || wb_r.vinfo.scalar_result;
-      vpushed_r <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) sleeping_r <= 1'b0;
-    else sleeping_r <= wb_sleeping;
-  end
-
-  // Vector issue queue
-  logic [$clog2(VQ_DEPTH+1)-1:0] vq_count;
-
-  fm_fifo #(
-      .T    (vinsn_t),
-      .DEPTH(VQ_DEPTH)
-  ) u_vq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(vq_push),
-      .o_ready(vq_ready),
-      .i_data (vq_entry),
-      .o_valid(o_vq_valid),
-      .i_ready(i_vq_ready),
-      .o_data (o_vq),
-      .o_count(vq_count)
+  fm_core_writeback u_writeback (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_wb_valid        (wb_valid_r),
+      .i_wb              (wb_r),
+      .i_wb_vector_access(wb_vector_access),
+      .o_ready           (wb_ready),
+      .o_retire          (wb_retire),
+      .o_flush           (wb_flush),
+      .o_redirect_pc     (wb_redirect_pc),
+      .o_fence_i         (wb_fence_i),
+      .o_rf_we           (rf_we_a),
+      .o_rf_waddr        (rf_waddr_a),
+      .o_rf_wdata        (rf_wdata_a),
+      .i_rsp_valid       (rsp_valid),
+      .i_rsp_data        (rsp_data),
+      .i_rsp_err         (rsp_err),
+      .i_rsp_cancelled   (rsp_cancelled),
+      .i_lsu_outstanding (lsu_outstanding),
+      .i_posted_pending  (posted_pending),
+      .i_order_full      (order_full),
+      .o_order_push      (order_push),
+      .i_irq_pending     (irq_pending),
+      .i_irq_enabled     (irq_enabled),
+      .i_irq_cause       (irq_cause),
+      .i_step            (dcsr_step),
+      .i_ebreak_debug    (ebreak_debug),
+      .i_debug_halt_req  (i_debug_halt_req),
+      .i_mtvec           (mtvec),
+      .i_mepc            (mepc),
+      .o_trap            (wb_trap),
+      .o_trap_interrupt  (wb_trap_interrupt),
+      .o_trap_cause      (wb_trap_cause),
+      .o_trap_tval       (wb_trap_tval),
+      .o_mret            (wb_mret),
+      .o_halt_enter      (halt_enter),
+      .o_halt_cause      (halt_enter_cause),
+      .o_halt_pc         (halt_enter_pc),
+      .o_sleeping        (wb_sleeping),
+      .o_wfi_enter       (wb_wfi_enter),
+      .i_csr_illegal     (csr_illegal),
+      .i_csr_write_effect(csr_write_effect),
+      .i_csr_rdata       (csr_rdata),
+      .o_csr_access      (wb_csr_access),
+      .i_vl              (csr_vl),
+      .i_vtype           (csr_vtype),
+      .i_vstart          (csr_vstart),
+      .o_vset            (wb_vset),
+      .o_vstart_write    (wb_vstart_write),
+      .o_vstart          (wb_vstart),
+      .o_vector_dirty    (wb_vector_dirty),
+      .o_vector_stall    (wb_vector_stall),
+      .o_vq_push         (vq_push),
+      .o_vq_empty        (vq_empty),
+      .o_vq_valid        (o_vq_valid),
+      .o_vq              (o_vq),
+      .i_vq_ready        (i_vq_ready),
+      .i_vdone_valid     (i_vdone_valid),
+      .i_vdone           (i_vdone),
+      .i_vec_idle        (i_vec_idle)
   );
-
-  assign vq_empty = (vq_count == '0);
 
   // ---------------------------------------------------------------------------
   // Pipeline registers
@@ -1250,7 +610,12 @@ module fm_core
 
   assign ex_ready = !ex_valid_r || ex_done;
   assign mem_ready = !mem_valid_r || !lsu_stall;
-  assign backend_advance = ex_ready && mem_ready && (!wb_valid_r || wb_ready) && !wb_flush;
+
+  // The trace queue keeps new instructions out of write-back while it is
+  // nearly full. Only loads slower than the shared memory's two cycles can
+  // fill it.
+  assign backend_advance = ex_ready && mem_ready && (!wb_valid_r || wb_ready) && !wb_flush &&
+                           !trace_hold;
   assign wb_fire = wb_valid_r && wb_ready;
 
   ex_t ex_next;
@@ -1437,7 +802,7 @@ module fm_core
   assign retire_count = wb_retire && wb_fire;
   assign events = {
     wb_wfi_enter || lsu_wait_load,
-    wb_vector_stall || (mem_access && order_overlap),
+    wb_vector_stall || order_stall,
     vq_push,
     o_dmem_valid && !i_dmem_ready,
     i_perf_l0_miss,
@@ -1506,55 +871,54 @@ module fm_core
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_dmem_cancel = wb_waits_blocking && !parked_valid_r && wb_r.ctrl.op == OP_LOAD && (i_debug_halt_req || irq_pending && irq_enabled);
   assign o_scalar_store_pending = store_pending;
   assign o_sleeping = wb_sleeping;
   assign o_busy = ((run_r == RUN_ACTIVE) && !wb_sleeping) || (run_r == RUN_HALTING) || fetch_busy ||
-                  lsu_outstanding || posted_pending || !vq_empty || !order_empty || dbg_done_r;
+                  lsu_outstanding || posted_pending || !vq_empty || !order_empty || dbg_done_r ||
+                  trace_busy;
 
   // ---------------------------------------------------------------------------
-  // Commit trace for the testbench
+  // Trace
   // ---------------------------------------------------------------------------
 
-`ifndef SYNTHESIS
-  // Read by the testbench through hierarchical references
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic trace_retire;
-  logic trace_trap;
-  logic trace_interrupt;
-  logic trace_deferred;
-  logic trace_store;
+  logic trace_commit;
+  logic trace_fetch_fault;
+  logic [31:0] trace_insn;
 
-  assign trace_retire = wb_retire && wb_fire;
-  assign trace_trap = wb_trap && !wb_trap_interrupt;
-  assign trace_interrupt = wb_trap && wb_trap_interrupt;
-  assign trace_deferred = wb_r.deferred && wb_r.ctrl.rd_we;
-  assign trace_store = wb_r.ctrl.op == OP_STORE;
-  /* verilator lint_on UNUSEDSIGNAL */
-`endif
+  assign trace_commit = (wb_retire && wb_fire) || wb_trap;
+  assign trace_fetch_fault = wb_trap && !wb_trap_interrupt && wb_trap_cause == CAUSE_FETCH_ACCESS;
+  assign trace_insn = (wb_trap_interrupt || trace_fetch_fault) ? '0 : wb_r.insn;
+
+  fm_core_trace u_trace (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_commit      (trace_commit),
+      .i_trap        (wb_trap),
+      .i_irq         (wb_trap_interrupt),
+      .i_cause       ({wb_trap_interrupt, 26'b0, wb_trap_cause}),
+      .i_pc          (wb_r.pc),
+      .i_insn        (trace_insn),
+      .i_rd_we       (wb_retire && (wb_r.deferred ? wb_r.ctrl.rd_we : rf_we_a && rf_waddr_a != '0)),
+      .i_rd          (wb_r.ctrl.rd),
+      .i_rd_value    (rf_wdata_a),
+      .i_deferred    (wb_retire && wb_r.deferred && wb_r.ctrl.rd_we),
+      .o_hold        (trace_hold),
+      .i_load_we     (load_we),
+      .i_load_data   (load_data),
+      .i_store       (o_dmem_valid && i_dmem_ready && o_dmem_req.we && o_dmem_req.amo == AMO_NONE),
+      .i_store_addr  (o_dmem_req.addr),
+      .i_store_be    (o_dmem_req.be),
+      .i_store_data  (o_dmem_req.wdata),
+      .o_trace_commit(o_trace_commit),
+      .o_trace_store (o_trace_store),
+      .o_busy        (trace_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
-  property p_flush_spares_issued_access;
-    @(posedge i_clk) disable iff (!i_rst_n) wb_flush |-> !mem_issued_r && !lsu_issued;
-  endproperty
-  assert property (p_flush_spares_issued_access);
-
-  property p_vdone_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_vdone_valid |-> vwait_r;
-  endproperty
-  assert property (p_vdone_expected);
-
-  property p_vq_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) o_vq_valid && !i_vq_ready |=> o_vq_valid && $stable(
-        o_vq
-    );
-  endproperty
-  assert property (p_vq_stable);
-
   property p_take_in_order;
     @(posedge i_clk) disable iff (!i_rst_n) id_advance |-> f_valid && !inject;
   endproperty
@@ -1564,11 +928,6 @@ module fm_core
     @(posedge i_clk) disable iff (!i_rst_n) inject_fire |-> !bubble_inflight_r;
   endproperty
   assert property (p_one_bubble);
-
-  property p_cancel_holds;
-    @(posedge i_clk) disable iff (!i_rst_n) o_dmem_cancel && !i_dmem_rsp_valid |=> wb_r.blocking || wb_flush;
-  endproperty
-  assert property (p_cancel_holds);
 
   property p_halted_quiet;
     @(posedge i_clk) disable iff (!i_rst_n) o_debug_halted |-> !o_dmem_valid && !o_fetch_valid;

@@ -127,4 +127,74 @@ package fm_core_pkg;
     logic [1:0] offset;
   } rsp_tag_t;
 
+  // Pipeline registers
+  typedef enum logic [1:0] {
+    BUBBLE_NONE,
+    BUBBLE_IRQ,
+    BUBBLE_HALT
+  } bubble_e;
+
+  typedef enum logic [1:0] {
+    FWD_NONE,
+    FWD_MEM,
+    FWD_WB
+  } fwd_e;
+
+  // Decode to execute
+  typedef struct packed {
+    bubble_e         bubble;
+    logic [2:0]      halt_cause;
+    logic [31:0]     pc;
+    logic [31:0]     pc_next;
+    logic [31:0]     insn;
+    ctrl_t           ctrl;
+    vinfo_t          vinfo;
+    logic [31:0]     tval;
+    logic [31:0]     rs1_value;
+    logic [31:0]     rs2_value;
+    fwd_e            rs1_fwd;
+    fwd_e            rs2_fwd;
+    logic            predict_taken;
+    logic [31:0]     target;
+    logic [VL_W-1:0] vl;
+    logic [10:0]     length_m1;
+    logic            vl_zero;
+  } ex_t;
+
+  // Execute to memory
+  typedef struct packed {
+    bubble_e     bubble;
+    logic [2:0]  halt_cause;
+    logic [31:0] pc;
+    logic [31:0] pc_next;
+    logic [31:0] insn;
+    ctrl_t       ctrl;
+    vinfo_t      vinfo;
+    logic [31:0] tval;
+    logic [31:0] result;
+    logic [31:0] operand;
+    vtype_t      vtype;
+    vrange_t     range;
+    logic        range_ok;
+  } mem_t;
+
+  // Memory to write-back
+  typedef struct packed {
+    bubble_e     bubble;
+    logic [2:0]  halt_cause;
+    logic [31:0] pc;
+    logic [31:0] pc_next;
+    logic [31:0] insn;
+    ctrl_t       ctrl;
+    vinfo_t      vinfo;
+    logic [31:0] tval;
+    logic [31:0] result;
+    logic [31:0] operand;
+    vtype_t      vtype;
+    vrange_t     range;
+    logic        fast;
+    logic        blocking;
+    logic        deferred;
+  } wb_t;
+
 endpackage

@@ -355,4 +355,24 @@ package fm_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Commit and scalar store trace of a core
+  typedef struct packed {
+    logic        valid;
+    logic        trap;
+    logic        irq;
+    logic [31:0] cause;
+    logic [31:0] pc;
+    logic [31:0] insn;
+    logic        rd_we;
+    logic [4:0]  rd;
+    logic [31:0] rd_value;
+  } commit_trace_t;
+
+  typedef struct packed {
+    logic        valid;
+    logic [31:0] addr;
+    logic [3:0]  be;
+    logic [31:0] data;
+  } store_trace_t;
+
 endpackage

@@ -5,7 +5,8 @@ Every program runs on each seed. A program passes when the testbench ends
 with PASS on every seed and, for programs tagged ``qemu=compare``, the commit
 log of the first seed matches QEMU's up to fm_exit. Tags are read from the
 program's first lines, as for the reference model, plus ``core-args=...``
-for testbench plusargs (comma separated).
+for testbench plusargs (comma separated) and ``qemu-map=from:to:size,...``
+for windows that the QEMU build of a program keeps at another address.
 """
 
 import argparse
@@ -25,7 +26,7 @@ QEMU_TIMEOUT = 120
 
 
 def read_tags(source):
-    tags = {"qemu": "none", "core-args": "", "irq": "", "error": ""}
+    tags = {"qemu": "none", "core-args": "", "irq": "", "error": "", "qemu-map": ""}
     with open(source) as text:
         for line in text.readlines()[:5]:
             match = re.search(r"fm-test:(.*)$", line)
@@ -45,6 +46,21 @@ def make_image(elf, image):
     with open(image, "w") as out:
         for offset in range(0, len(data), 4):
             out.write(f"{int.from_bytes(data[offset:offset + 4], 'little'):08x}\n")
+
+
+def map_windows(path, windows):
+    """Show addresses and register values in the QEMU stand-in windows at their real place."""
+    def replace(match):
+        value = int(match.group(2), 16)
+        for source, target, size in windows:
+            if source <= value < source + size:
+                value = value - source + target
+                break
+        return f"{match.group(1)}0x{value:08x}"
+
+    pattern = re.compile(r"((?:^| )(?:x\d+|mem) )0x([0-9a-f]{8})")
+    lines = [pattern.sub(replace, line) for line in path.read_text().splitlines()]
+    path.write_text("\n".join(lines) + "\n")
 
 
 def run(command, log_path, timeout):
@@ -87,11 +103,13 @@ def run_case(case, args):
             failures.append(f"seed {seed}: " + "; ".join(lines[-3:]))
 
     if tags["qemu"] == "compare" and not failures:
-        failures += compare_with_qemu(name, work, work / f"rtl.{args.seeds[0]}.commits", args)
+        windows = [tuple(int(field, 0) for field in window.split(":"))
+                   for window in tags["qemu-map"].split(",") if window]
+        failures += compare_with_qemu(name, work, work / f"rtl.{args.seeds[0]}.commits", windows, args)
     return name, failures
 
 
-def compare_with_qemu(name, work, rtl_log, args):
+def compare_with_qemu(name, work, rtl_log, windows, args):
     if shutil.which(QEMU) is None:
         return [f"{QEMU} is not installed"]
     qemu_elf = pathlib.Path(args.sw) / f"{name}.qemu.elf"
@@ -108,6 +126,8 @@ def compare_with_qemu(name, work, rtl_log, args):
                             "-o", str(qemu_commits)], capture_output=True, text=True)
     if trace.returncode != 0:
         return [f"qemu_trace: {trace.stderr.strip() or trace.stdout.strip()}"]
+    if windows:
+        map_windows(qemu_commits, windows)
     compare = subprocess.run([sys.executable, str(SCRIPTS / "compare_commits.py"), str(qemu_commits), str(rtl_log),
                               "--elf", str(elf), "--no-vector-stores"], capture_output=True, text=True)
     if compare.returncode != 0:
@@ -119,7 +139,8 @@ def compare_with_qemu(name, work, rtl_log, args):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("dirs", nargs="+", help="folders or files of test sources")
-    parser.add_argument("--cases-root", default="dv/tests/cases")
+    parser.add_argument("--cases-root", action="append",
+                        help="folders that case names are relative to (default dv/tests/cases)")
     parser.add_argument("--sim", required=True, help="testbench binary")
     parser.add_argument("--sw", required=True, help="folder of built programs")
     parser.add_argument("--work", required=True, help="folder for logs")
@@ -127,13 +148,18 @@ def main():
     parser.add_argument("--jobs", "-j", type=int, default=2)
     args = parser.parse_args()
 
-    root = pathlib.Path(args.cases_root)
+    roots = [pathlib.Path(root).resolve() for root in args.cases_root or ["dv/tests/cases"]]
     cases = []
     for folder in args.dirs:
         path = pathlib.Path(folder)
         for source in [path] if path.is_file() else sorted(path.rglob("*")):
             if source.suffix in (".S", ".c"):
-                cases.append((source, str(source.relative_to(root).with_suffix(""))))
+                root = next((root for root in roots if root in source.resolve().parents), None)
+                if root is None:
+                    print(f"core: {source} is outside every --cases-root")
+                    print("core: 0 passed, 1 failed")
+                    return 1
+                cases.append((source, str(source.resolve().relative_to(root).with_suffix(""))))
     if not cases:
         print("core: no test programs found")
         print("core: 0 passed, 1 failed")

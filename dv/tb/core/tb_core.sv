@@ -43,6 +43,7 @@ module tb_core;
   int unsigned fetch_stall_percent;
   int unsigned data_stall_percent;
   int unsigned vq_stall_percent;
+  int unsigned local_delay_percent;
   int unsigned reset_at;
   int unsigned cycle;
   int log_file;
@@ -90,6 +91,8 @@ module tb_core;
   logic dbg_reg_err;
   logic sleeping;
   logic busy;
+  commit_trace_t trace_commit;
+  store_trace_t trace_store;
 
   fm_core u_core (
       .i_clk                 (clk),
@@ -140,7 +143,9 @@ module tb_core;
       .i_perf_icache_miss    (1'b0),
       .i_perf_l0_miss        (fetch_valid && fetch_ready && fetch_miss_next),
       .o_sleeping            (sleeping),
-      .o_busy                (busy)
+      .o_busy                (busy),
+      .o_trace_commit        (trace_commit),
+      .o_trace_store         (trace_store)
   );
 
   // ---------------------------------------------------------------------------
@@ -351,7 +356,11 @@ module tb_core;
         local_access = is_tcdm(address) && address[25:24] == 2'd0;
         posted = dmem_req.we && dmem_req.amo == AMO_NONE && !local_access && address[31:16] != 16'h1F00;
         if (local_access) begin
-          entry.due   = cycle + 2;
+          // The cluster answers in exactly two cycles, and the extra delay
+          // only tests that the core does not depend on it
+          entry.due = cycle + 2;
+          if (local_delay_percent != 0 && $urandom_range(99) < local_delay_percent)
+            entry.due += 1 + $urandom_range(5);
           entry.rdata = read_word(address);
           if (dmem_req.amo == AMO_LR) begin
             reservation = address;
@@ -654,18 +663,20 @@ module tb_core;
   end
 
   // ---------------------------------------------------------------------------
-  // Commit log
+  // Commit log from the trace ports
   // ---------------------------------------------------------------------------
 
+  // Privilege and mtval are not part of the trace, so we take them from
+  // inside the core when write-back hands over a record.
   typedef struct {
-    string text;
-    string simple;
-    logic waiting;
-    logic [4:0] rd;
-  } record_t;
+    logic [1:0]  priv;
+    logic [31:0] tval;
+  } side_t;
 
-  record_t records[$];
-  logic [31:0] early_loads[$];
+  side_t side_queue[$];
+  int unsigned trace_hold_cycles;
+  store_trace_t store_queue[$];
+  int trace_errors;
 
   function automatic string hex(logic [31:0] value, int digits);
     string text;
@@ -677,98 +688,73 @@ module tb_core;
     return text;
   endfunction
 
-  task automatic flush_records();
-    while (records.size() != 0 && !records[0].waiting) begin
-      record_t record;
-      record = records.pop_front();
-      $fdisplay(log_file, "%s", record.text);
-      if (record.simple != "") $fdisplay(simple_file, "%s", record.simple);
+  function automatic logic is_store(logic [31:0] insn);
+    if (insn[1:0] == 2'b11) return insn[6:0] == 7'b010_0011;
+    return insn[15:13] == 3'b110 && insn[1:0] != 2'b01;
+  endfunction
+
+  // Store text in the reference format: the address and the unshifted data
+  function automatic string store_text(store_trace_t store);
+    int size;
+    size = $countones(store.be);
+    return $sformatf(" mem 0x%08x 0x%s", store.addr, hex(store.data, 2 * size));
+  endfunction
+
+  task automatic log_commit(commit_trace_t commit);
+    side_t side;
+    string text;
+    string simple;
+    int digits;
+    if (side_queue.size() == 0) begin
+      $display("tb_core: trace record at pc 0x%08x without a write-back commit", commit.pc);
+      trace_errors++;
+      return;
     end
+    side = side_queue.pop_front();
+    if (commit.irq) begin
+      $fdisplay(log_file, "0 %0d 0x%08x interrupt 0x%08x", side.priv, commit.pc, commit.cause);
+      return;
+    end
+    digits = (commit.insn[1:0] == 2'b11 || commit.trap && commit.cause == 32'd1) ? 8 : 4;
+    if (digits == 4 && commit.insn[31:16] != 0) begin
+      $display("tb_core: compressed instruction 0x%08x at 0x%08x has upper bits set", commit.insn,
+               commit.pc);
+      trace_errors++;
+    end
+    text   = $sformatf("0 %0d 0x%08x (0x%s)", side.priv, commit.pc, hex(commit.insn, digits));
+    simple = $sformatf("%08x %08x", commit.pc, commit.insn);
+    if (commit.trap) begin
+      text = {text, $sformatf(" trap 0x%08x 0x%08x", commit.cause, side.tval)};
+      // A peripheral store that failed has left the hart
+      if (is_store(commit.insn) && store_queue.size() != 0) void'(store_queue.pop_front());
+      $fdisplay(log_file, "%s", text);
+      return;
+    end
+    if (commit.rd_we) begin
+      text   = {text, $sformatf(" x%0d 0x%08x", commit.rd, commit.rd_value)};
+      simple = {simple, $sformatf(" %0d %08x", commit.rd, commit.rd_value)};
+    end else begin
+      simple = {simple, " 0 00000000"};
+    end
+    if (is_store(commit.insn)) begin
+      if (store_queue.size() == 0) begin
+        $display("tb_core: store at 0x%08x missing from the store trace", commit.pc);
+        trace_errors++;
+      end else begin
+        text = {text, store_text(store_queue.pop_front())};
+      end
+    end
+    $fdisplay(log_file, "%s", text);
+    $fdisplay(simple_file, "%s", simple);
   endtask
 
   always @(posedge clk) begin
     if (rst_n) begin
-      // Late load data fills the oldest waiting record
-      // A load can return before it retires, while held in the memory stage
-      if (u_core.load_we) begin
-        logic filled;
-        filled = 1'b0;
-        for (int index = 0; index < records.size(); index++) begin
-          if (records[index].waiting) begin
-            records[index].text = {records[index].text, $sformatf(" 0x%08x", u_core.load_data)};
-            records[index].simple = {records[index].simple, $sformatf(" %08x", u_core.load_data)};
-            records[index].waiting = 1'b0;
-            filled = 1'b1;
-            break;
-          end
-        end
-        if (!filled) early_loads.push_back(u_core.load_data);
-      end
-
-      if (u_core.trace_retire || u_core.trace_trap) begin
-        record_t record;
-        logic [31:0] insn;
-        int digits;
-        insn = u_core.wb_r.insn;
-        if (u_core.trace_trap && u_core.wb_trap_cause == 5'd1) insn = '0;
-        digits = (insn[1:0] == 2'b11 || (u_core.trace_trap && u_core.wb_trap_cause == 5'd1)) ? 8 : 4;
-        record.waiting = 1'b0;
-        record.rd = u_core.wb_r.ctrl.rd;
-        record.text = $sformatf("0 %0d 0x%08x (0x%s)", u_core.u_csr.priv_r, u_core.wb_r.pc,
-                                hex(insn, digits));
-        record.simple = $sformatf("%08x %08x", u_core.wb_r.pc, insn);
-        if (u_core.trace_trap) begin
-          record.text = {
-            record.text, $sformatf(" trap 0x%08x 0x%08x", u_core.wb_trap_cause, u_core.wb_trap_tval)
-          };
-          record.simple = "";
-        end else if (u_core.trace_deferred) begin
-          record.text = {record.text, $sformatf(" x%0d", u_core.wb_r.ctrl.rd)};
-          record.simple = {record.simple, $sformatf(" %0d", u_core.wb_r.ctrl.rd)};
-          record.waiting = 1'b1;
-          if (early_loads.size() != 0) begin
-            logic [31:0] value;
-            value = early_loads.pop_front();
-            record.text = {record.text, $sformatf(" 0x%08x", value)};
-            record.simple = {record.simple, $sformatf(" %08x", value)};
-            record.waiting = 1'b0;
-          end
-        end else if (u_core.rf_we_a && u_core.wb_r.ctrl.rd != 0) begin
-          record.text = {
-            record.text, $sformatf(" x%0d 0x%08x", u_core.wb_r.ctrl.rd, u_core.rf_wdata_a)
-          };
-          record.simple = {
-            record.simple, $sformatf(" %0d %08x", u_core.wb_r.ctrl.rd, u_core.rf_wdata_a)
-          };
-        end else begin
-          record.simple = {record.simple, " 0 00000000"};
-        end
-        if (u_core.trace_store && !u_core.trace_trap) begin
-          int size;
-          size = 1 << u_core.wb_r.ctrl.funct3[1:0];
-          record.text = {
-            record.text,
-            $sformatf(" mem 0x%08x 0x%s", u_core.wb_r.result, hex(u_core.wb_r.operand, 2 * size))
-          };
-        end
-        records.push_back(record);
-      end
-      if (u_core.trace_interrupt) begin
-        record_t record;
-        record.waiting = 1'b0;
-        record.rd = '0;
-        record.text = $sformatf(
-            "0 %0d 0x%08x interrupt 0x%08x",
-            u_core.u_csr.priv_r,
-            u_core.wb_r.pc,
-            {
-              1'b1, 26'b0, u_core.wb_trap_cause
-            }
-        );
-        record.simple = "";
-        records.push_back(record);
-      end
-      flush_records();
+      if (u_core.trace_hold) trace_hold_cycles++;
+      if (u_core.trace_commit)
+        side_queue.push_back('{priv: u_core.priv, tval: u_core.wb_trap_tval});
+      if (trace_store.valid) store_queue.push_back(trace_store);
+      if (trace_commit.valid) log_commit(trace_commit);
     end
   end
 
@@ -785,7 +771,7 @@ module tb_core;
       retired <= 0;
     end else begin
       cycle <= cycle + 1;
-      if (u_core.trace_retire) retired <= retired + 1;
+      if (trace_commit.valid && !trace_commit.trap) retired <= retired + 1;
     end
   end
 
@@ -803,8 +789,8 @@ module tb_core;
     rst_n <= 1'b0;
     repeat (16) @(posedge clk);
     load_image();
-    records.delete();
-    early_loads.delete();
+    side_queue.delete();
+    store_queue.delete();
     if (log_file != 0) $fclose(log_file);
     if (simple_file != 0) $fclose(simple_file);
     log_file = $fopen(log_name, "w");
@@ -824,6 +810,7 @@ module tb_core;
     if (!$value$plusargs("fetch_stall=%d", fetch_stall_percent)) fetch_stall_percent = 10;
     if (!$value$plusargs("data_stall=%d", data_stall_percent)) data_stall_percent = 20;
     if (!$value$plusargs("vq_stall=%d", vq_stall_percent)) vq_stall_percent = 20;
+    if (!$value$plusargs("local_delay=%d", local_delay_percent)) local_delay_percent = 0;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("irq_bit=%d", irq_bit)) irq_bit = 0;
     if (!$value$plusargs("error_base=%h", error_base)) error_base = '0;
@@ -838,6 +825,8 @@ module tb_core;
 
     errors = 0;
     debug_errors = 0;
+    trace_errors = 0;
+    trace_hold_cycles = 0;
     log_file = 0;
     simple_file = 0;
     first_cycle = 1'b0;
@@ -856,8 +845,7 @@ module tb_core;
     end
 
     wait (exit_seen || cycle >= max_cycles);
-    repeat (4) @(posedge clk);
-    flush_records();
+    repeat (8) @(posedge clk);
     $fclose(log_file);
     $fclose(simple_file);
     if (!exit_seen) begin
@@ -867,9 +855,18 @@ module tb_core;
       $display("tb_core: program failed with code 0x%0x", exit_value[31:1]);
       errors++;
     end
-    errors += debug_errors;
+    if (exit_seen && store_queue.size() != 0) begin
+      $display("tb_core: %0d traced stores without a commit", store_queue.size());
+      errors++;
+    end
+    errors += debug_errors + trace_errors;
     if (errors == 0)
-      $display("tb_core: PASS after %0d cycles, %0d vector instructions", cycle, vector_accepted);
+      $display(
+          "tb_core: PASS after %0d cycles, %0d vector instructions, %0d trace hold cycles",
+          cycle,
+          vector_accepted,
+          trace_hold_cycles
+      );
     else $display("tb_core: FAIL with %0d errors", errors);
     $finish;
   end

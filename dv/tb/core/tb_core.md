@@ -22,7 +22,8 @@ The event unit registers `CORE_ID`, `EVT_MASK`, `EVT_STATUS`,
 `i_irq` follows `EVT_STATUS & EVT_IRQ_MASK`.
 
 Plusargs: `+image=`, `+log=`, `+seed=`, `+max_cycles=`, `+fetch_miss=`,
-`+fetch_stall=`, `+data_stall=`, `+vq_stall=` (percent), `+reset_at=`
+`+fetch_stall=`, `+data_stall=`, `+vq_stall=`, `+local_delay=` (percent, the
+last one delays local shared-memory responses beyond two cycles), `+reset_at=`
 (cycle of a mid-run reset), `+irq_bit= +irq_step= +irq_level=` (interrupt
 event after that many retired instructions), `+error_base= +error_size=`
 (DRAM window that answers with errors) and `+vcd=` (needs a `--trace`
