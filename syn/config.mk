@@ -1,0 +1,41 @@
+# OpenROAD flow configuration for one Fumitory-MCC block on ASAP7
+
+# Block selection, set by mk/syn.mk
+export PLATFORM = asap7
+export DESIGN_NAME = $(FM_SYN_TOP)
+export DESIGN_NICKNAME = $(FM_SYN_NAME)
+export VERILOG_FILES = $(FM_SYN_FILES)
+export VERILOG_TOP_PARAMS = $(FM_SYN_PARAMS)
+export SDC_FILE = $(FM_SYN_DIR)/fm.sdc
+
+# Front end
+# The wrappers pick the fakeram macros and the ICG cell only when these are defined.
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_DEFINES = -D FM_ASAP7_MACROS -D FM_ASAP7_CELLS
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+export SYNTH_MEMORY_MAX_BITS = $(FM_SYN_MEMORY_MAX_BITS)
+export SYNTH_HIERARCHICAL = $(FM_SYN_HIERARCHICAL)
+
+# Macros
+FM_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(FM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(FM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = $(FM_SYN_UTILIZATION)
+export PLACE_DENSITY = $(FM_SYN_DENSITY)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Repair margins in ps
+export HOLD_SLACK_MARGIN = 5
+export SETUP_SLACK_MARGIN = 0

@@ -1,0 +1,101 @@
+# Timing report helpers shared by the synthesis and sign-off scripts
+
+proc fm_path_groups { } {
+  set inputs [all_inputs -no_clocks]
+  set registers [all_registers]
+  group_path -name in2out -from $inputs -to [all_outputs]
+  group_path -name in2reg -from $inputs -to $registers
+  group_path -name reg2out -from $registers -to [all_outputs]
+  group_path -name reg2reg -from $registers -to $registers
+}
+
+proc fm_worst { corner delay group } {
+  set ends [find_timing_paths -corner $corner -path_delay $delay -path_group $group \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $ends] == 0 } {
+    return ""
+  }
+  return [get_property [lindex $ends 0] slack]
+}
+
+proc fm_logic_cells { } {
+  set physical [find_physical_only_masters]
+  set count 0
+  set macros 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    set master [$inst getMaster]
+    if { [$master getName] in $physical } {
+      continue
+    }
+    incr count
+    if { [$master isBlock] } {
+      incr macros
+    }
+  }
+  return "cells=$count macros=$macros"
+}
+
+proc fm_report { file stage corners checks } {
+  set out [open $file w]
+  set instances [fm_logic_cells]
+  set groups {in2out in2reg reg2out reg2reg}
+
+  # Worst paths
+  close $out
+  foreach corner {WC BC} {
+    foreach delay {max min} {
+      set out [open $file a]
+      puts $out "\n== $stage $corner $delay"
+      close $out
+      report_checks -corner $corner -path_delay $delay -group_path_count 5 -format end \
+        -digits 1 >> $file
+      report_checks -corner $corner -path_delay $delay -group_path_count 2 -digits 1 \
+        -fields {slew cap fanout} >> $file
+    }
+  }
+  set out [open $file a]
+
+  # One line per corner, check and group
+  puts $out "summary $stage $instances"
+  set failed 0
+  foreach corner {WC BC} {
+    foreach delay {max min} {
+      set check [expr {$delay eq "max" ? "setup" : "hold"}]
+      set counted [expr {$corner in $corners && $check in $checks}]
+      foreach group $groups {
+        set slack [fm_worst $corner $delay $group]
+        if { $slack eq "" } {
+          puts $out [format "  %-2s %-5s %-8s no paths" $corner $check $group]
+          continue
+        }
+        set verdict "ok"
+        if { $slack < 0 } {
+          set verdict [expr {$counted ? "FAIL" : "negative, not counted"}]
+          incr failed $counted
+        }
+        puts $out [format "  %-2s %-5s %-8s %9.1f ps  %s" $corner $check $group $slack $verdict]
+      }
+    }
+  }
+
+  # Failing endpoints, worst first
+  foreach corner $corners {
+    foreach delay {max min} {
+      set check [expr {$delay eq "max" ? "setup" : "hold"}]
+      if { !($check in $checks) } {
+        continue
+      }
+      set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 10 \
+        -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
+      foreach end [lrange $ends 0 9] {
+        set path [get_property $end path]
+        puts $out [format "  failing %s %s %9.1f ps  %s -> %s" $corner $check \
+          [get_property $end slack] [get_full_name [get_property $path startpoint]] \
+          [get_full_name [get_property $end endpoint]]]
+      }
+    }
+  }
+  puts $out "  groups with negative slack: $failed"
+  close $out
+  return $failed
+}
