@@ -27,13 +27,13 @@ include $(sort $(wildcard mk/*.mk))
 
 lint: $(addprefix lint-,$(BUILDS))
 
-lint-%:
+$(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_F) --top-module fm_top $(build_param_$*)
 	slang --quiet -F $(RTL_F) --top fm_top $(slang_param_$*)
 
 elab: $(addprefix elab-,$(BUILDS))
 
-elab-%:
+$(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
 	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); script syn/elab_checks.ys"
 
@@ -44,7 +44,7 @@ clean:
 	rm -rf $(BUILD)
 
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= core router memtile
+MUTANT_UNITS ?= core router memtile tcdm nlu
 mutants:
 	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit enabled"; exit 1; fi
 	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)

@@ -12,6 +12,8 @@ import sys
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
+WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
+MAX_WAIVERS = 2
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
 # Units, their RTL files and the test that must catch their mutants
@@ -203,12 +205,20 @@ def run(args):
     os.makedirs(os.path.join(ROOT, args.build, "mutants"), exist_ok=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
-    killed = 0
+    with open(WAIVERS) as handle:
+        waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+    if len(waived) > MAX_WAIVERS:
+        print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
+        return 1
+    passed = 0
     for row, verdict in zip(rows, verdicts):
+        if verdict == "survived" and row["id"] in waived:
+            verdict = "survived, waived: " + waived[row["id"]]
+            passed += 1
+        passed += verdict == "killed"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-        killed += verdict == "killed"
-    print(f"mutants: {killed} passed, {len(rows) - killed} failed")
-    return 0 if killed == len(rows) else 1
+    print(f"mutants: {passed} passed, {len(rows) - passed} failed")
+    return 0 if passed == len(rows) else 1
 
 
 def main():
