@@ -1,5 +1,11 @@
 // One cluster: cores with their vector units, shared memory, instruction
 // cache, DMA, event unit and network interface
+//
+// The shared-memory ports are numbered per core (scalar port, then one per
+// lane), then the four DMA ports, then the four network-interface ports.
+// Everything except the network interface and the always-on part of the
+// event unit sits on the cluster reset, which the network interface holds
+// until every response to a request from before a reset has come back.
 module fm_cluster
   import fm_pkg::*;
 #(
@@ -26,11 +32,11 @@ module fm_cluster
     input  credit_t i_credit,
 
     // Host control
-    input  logic [31:0]      i_boot_addr,
+    input  logic [     31:0] i_boot_addr,
     input  logic [CORES-1:0] i_fetch_enable,
-    input  logic [7:0]       i_doorbell_set,
+    input  logic [      7:0] i_doorbell_set,
     input  logic             i_power_request,
-    output logic [31:0]      o_host_irq_set,
+    output logic [     31:0] o_host_irq_set,
     input  logic             i_ndmreset,
 
     // Debug, one hart per core
@@ -40,8 +46,8 @@ module fm_cluster
     output logic [CORES-1:0]       o_debug_unavailable,
     input  logic [CORES-1:0]       i_dbg_reg_valid,
     input  logic                   i_dbg_reg_write,
-    input  logic [15:0]            i_dbg_reg_num,
-    input  logic [31:0]            i_dbg_reg_wdata,
+    input  logic [     15:0]       i_dbg_reg_num,
+    input  logic [     31:0]       i_dbg_reg_wdata,
     output logic [CORES-1:0]       o_dbg_reg_done,
     output logic [CORES-1:0][31:0] o_dbg_reg_rdata,
     output logic [CORES-1:0]       o_dbg_reg_err,
@@ -52,5 +58,465 @@ module fm_cluster
     output logic o_qdeny,
     output logic o_qactive
 );
+
+  localparam int TCDM_BYTES = BANKS * BANK_WORDS * 4;
+  localparam int CORE_PORTS = 1 + LANES;
+  localparam int DMA_PORT = CORES * CORE_PORTS;
+  localparam int NI_PORT = DMA_PORT + 4;
+  localparam int PORTS = NI_PORT + 4;
+
+  // Cluster reset
+  logic cluster_rst_req;
+  logic reset_hold;
+  logic cluster_rst_n_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cluster_rst_n_r <= 1'b0;
+    else cluster_rst_n_r <= !(i_ndmreset || cluster_rst_req || reset_hold);
+  end
+
+  assign o_debug_unavailable = {CORES{!cluster_rst_n_r}};
+
+  // Shared-memory ports
+  logic         [PORTS-1:0]       tcdm_req_valid;
+  tcdm_req_t    [PORTS-1:0]       tcdm_req;
+  logic         [PORTS-1:0]       tcdm_req_ready;
+  logic         [PORTS-1:0]       tcdm_rsp_valid;
+  tcdm_rsp_t    [PORTS-1:0]       tcdm_rsp;
+  logic                           tcdm_busy;
+
+  // Per-core wiring
+  logic         [CORES-1:0]       fetch_valid;
+  logic         [CORES-1:0][31:0] fetch_addr;
+  logic         [CORES-1:0]       fetch_ready;
+  logic         [CORES-1:0]       fetch_rsp_valid;
+  logic         [CORES-1:0][31:0] fetch_rsp_data;
+  logic         [CORES-1:0]       fetch_rsp_err;
+  logic         [CORES-1:0]       fetch_kill;
+  logic         [CORES-1:0]       fence_i;
+  logic         [CORES-1:0]       perf_icache_miss;
+  logic         [CORES-1:0]       perf_l0_miss;
+
+  logic         [CORES-1:0]       periph_req_valid;
+  periph_req_t  [CORES-1:0]       periph_req;
+  logic         [CORES-1:0]       periph_req_ready;
+  logic         [CORES-1:0]       periph_rsp_valid;
+  dmem_rsp_t    [CORES-1:0]       periph_rsp;
+
+  logic         [CORES-1:0]       core_ni_req_valid;
+  ni_word_req_t [CORES-1:0]       core_ni_req;
+  logic         [CORES-1:0]       core_ni_req_ready;
+  logic         [CORES-1:0]       core_ni_rsp_valid;
+  ni_word_rsp_t [CORES-1:0]       core_ni_rsp;
+
+  logic         [CORES-1:0]       vlsu_ni_req_valid;
+  ni_word_req_t [CORES-1:0]       vlsu_ni_req;
+  logic         [CORES-1:0]       vlsu_ni_req_ready;
+  logic         [CORES-1:0]       vlsu_ni_rsp_valid;
+  ni_word_rsp_t [CORES-1:0]       vlsu_ni_rsp;
+
+  logic         [CORES-1:0]       wait_cancel;
+  logic         [CORES-1:0]       posted_err;
+  logic         [CORES-1:0]       core_irq;
+  logic         [CORES-1:0]       core_sleeping;
+  logic         [CORES-1:0]       core_busy;
+  logic         [CORES-1:0]       vector_idle;
+  logic         [CORES-1:0]       demux_busy;
+
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+    localparam int SCALAR_PORT = core * CORE_PORTS;
+    localparam int LANE_PORT = SCALAR_PORT + 1;
+
+    logic                      dmem_valid;
+    dmem_req_t                 dmem_req;
+    logic                      dmem_ready;
+    logic                      dmem_rsp_valid;
+    dmem_rsp_t                 dmem_rsp;
+    logic                      posted_ack;
+    logic                      vq_valid;
+    vinsn_t                    vq;
+    logic                      vq_ready;
+    logic                      vdone_valid;
+    vdone_t                    vdone;
+    logic                      vmem_retire;
+    logic                      scalar_store_pending;
+    logic          [3:0][ 7:0] pmp_cfg;
+    logic          [3:0][31:0] pmp_addr;
+    logic                      priv_user;
+    commit_trace_t             trace_commit;
+    store_trace_t              trace_store;
+    logic                      perf_vstall;
+
+    fm_core #(
+        .CLUSTERS  (CLUSTERS),
+        .TCDM_BYTES(TCDM_BYTES),
+        .L2_BYTES  (L2_BYTES),
+        .LANES     (LANES)
+    ) u_core (
+        .i_clk                 (i_clk),
+        .i_rst_n               (cluster_rst_n_r),
+        .i_hart_id             (32'(i_cluster_id) * 32'(CORES) + 32'(core)),
+        .i_cluster_id          (i_cluster_id),
+        .i_core_id             (2'(core)),
+        .i_boot_addr           (i_boot_addr),
+        .i_fetch_enable        (i_fetch_enable[core]),
+        .o_fetch_valid         (fetch_valid[core]),
+        .o_fetch_addr          (fetch_addr[core]),
+        .i_fetch_ready         (fetch_ready[core]),
+        .i_fetch_rsp_valid     (fetch_rsp_valid[core]),
+        .i_fetch_rsp_data      (fetch_rsp_data[core]),
+        .i_fetch_rsp_err       (fetch_rsp_err[core]),
+        .o_fetch_kill          (fetch_kill[core]),
+        .o_fence_i             (fence_i[core]),
+        .o_dmem_valid          (dmem_valid),
+        .o_dmem_req            (dmem_req),
+        .i_dmem_ready          (dmem_ready),
+        .i_dmem_rsp_valid      (dmem_rsp_valid),
+        .i_dmem_rsp            (dmem_rsp),
+        .o_dmem_cancel         (wait_cancel[core]),
+        .i_posted_ack          (posted_ack),
+        .i_posted_err          (posted_err[core]),
+        .i_irq                 (core_irq[core]),
+        .o_vq_valid            (vq_valid),
+        .o_vq                  (vq),
+        .i_vq_ready            (vq_ready),
+        .i_vdone_valid         (vdone_valid),
+        .i_vdone               (vdone),
+        .i_vmem_retire         (vmem_retire),
+        .i_vec_idle            (vector_idle[core]),
+        .o_scalar_store_pending(scalar_store_pending),
+        .o_pmp_cfg             (pmp_cfg),
+        .o_pmp_addr            (pmp_addr),
+        .o_priv_user           (priv_user),
+        .i_debug_halt_req      (i_debug_halt_req[core]),
+        .i_debug_resume_req    (i_debug_resume_req[core]),
+        .o_debug_halted        (o_debug_halted[core]),
+        .i_dbg_reg_valid       (i_dbg_reg_valid[core]),
+        .i_dbg_reg_write       (i_dbg_reg_write),
+        .i_dbg_reg_num         (i_dbg_reg_num),
+        .i_dbg_reg_wdata       (i_dbg_reg_wdata),
+        .o_dbg_reg_done        (o_dbg_reg_done[core]),
+        .o_dbg_reg_rdata       (o_dbg_reg_rdata[core]),
+        .o_dbg_reg_err         (o_dbg_reg_err[core]),
+        .i_perf_icache_miss    (perf_icache_miss[core]),
+        .i_perf_l0_miss        (perf_l0_miss[core]),
+        .o_sleeping            (core_sleeping[core]),
+        .o_busy                (core_busy[core]),
+        .o_trace_commit        (trace_commit),
+        .o_trace_store         (trace_store)
+    );
+
+    fm_cluster_demux #(
+        .CLUSTERS  (CLUSTERS),
+        .TCDM_BYTES(TCDM_BYTES),
+        .L2_BYTES  (L2_BYTES)
+    ) u_demux (
+        .i_clk             (i_clk),
+        .i_rst_n           (cluster_rst_n_r),
+        .i_cluster_id      (i_cluster_id),
+        .i_core_id         (2'(core)),
+        .i_req_valid       (dmem_valid),
+        .i_req             (dmem_req),
+        .o_req_ready       (dmem_ready),
+        .o_rsp_valid       (dmem_rsp_valid),
+        .o_rsp             (dmem_rsp),
+        .o_posted_ack      (posted_ack),
+        .o_posted_err      (posted_err[core]),
+        .o_tcdm_req_valid  (tcdm_req_valid[SCALAR_PORT]),
+        .o_tcdm_req        (tcdm_req[SCALAR_PORT]),
+        .i_tcdm_req_ready  (tcdm_req_ready[SCALAR_PORT]),
+        .i_tcdm_rsp_valid  (tcdm_rsp_valid[SCALAR_PORT]),
+        .i_tcdm_rsp        (tcdm_rsp[SCALAR_PORT]),
+        .o_periph_req_valid(periph_req_valid[core]),
+        .o_periph_req      (periph_req[core]),
+        .i_periph_req_ready(periph_req_ready[core]),
+        .i_periph_rsp_valid(periph_rsp_valid[core]),
+        .i_periph_rsp      (periph_rsp[core]),
+        .o_ni_req_valid    (core_ni_req_valid[core]),
+        .o_ni_req          (core_ni_req[core]),
+        .i_ni_req_ready    (core_ni_req_ready[core]),
+        .i_ni_rsp_valid    (core_ni_rsp_valid[core]),
+        .i_ni_rsp          (core_ni_rsp[core]),
+        .o_busy            (demux_busy[core])
+    );
+
+    fm_vector #(
+        .LANES     (LANES),
+        .CLUSTERS  (CLUSTERS),
+        .TCDM_BYTES(TCDM_BYTES),
+        .L2_BYTES  (L2_BYTES)
+    ) u_vector (
+        .i_clk                 (i_clk),
+        .i_rst_n               (cluster_rst_n_r),
+        .i_cluster_id          (i_cluster_id),
+        .i_core_id             (2'(core)),
+        .i_vq_valid            (vq_valid),
+        .i_vq                  (vq),
+        .o_vq_ready            (vq_ready),
+        .o_vdone_valid         (vdone_valid),
+        .o_vdone               (vdone),
+        .o_vmem_retire         (vmem_retire),
+        .o_idle                (vector_idle[core]),
+        .i_scalar_store_pending(scalar_store_pending),
+        .i_pmp_cfg             (pmp_cfg),
+        .i_pmp_addr            (pmp_addr),
+        .i_priv_user           (priv_user),
+        .o_tcdm_req_valid      (tcdm_req_valid[LANE_PORT+:LANES]),
+        .o_tcdm_req            (tcdm_req[LANE_PORT+:LANES]),
+        .i_tcdm_req_ready      (tcdm_req_ready[LANE_PORT+:LANES]),
+        .i_tcdm_rsp_valid      (tcdm_rsp_valid[LANE_PORT+:LANES]),
+        .i_tcdm_rsp            (tcdm_rsp[LANE_PORT+:LANES]),
+        .o_ni_req_valid        (vlsu_ni_req_valid[core]),
+        .o_ni_req              (vlsu_ni_req[core]),
+        .i_ni_req_ready        (vlsu_ni_req_ready[core]),
+        .i_ni_rsp_valid        (vlsu_ni_rsp_valid[core]),
+        .i_ni_rsp              (vlsu_ni_rsp[core]),
+        .o_perf_vstall         (perf_vstall)
+    );
+
+    // Verification traces and the stall event stay inside the cluster
+    logic unused_core;
+    assign unused_core = ^{trace_commit, trace_store, perf_vstall};
+  end
+
+  // Shared memory
+  fm_tcdm #(
+      .PORTS     (PORTS),
+      .BANKS     (BANKS),
+      .BANK_WORDS(BANK_WORDS),
+      .HARTS     (CORES)
+  ) u_tcdm (
+      .i_clk      (i_clk),
+      .i_rst_n    (cluster_rst_n_r),
+      .i_req_valid(tcdm_req_valid),
+      .i_req      (tcdm_req),
+      .o_req_ready(tcdm_req_ready),
+      .o_rsp_valid(tcdm_rsp_valid),
+      .o_rsp      (tcdm_rsp),
+      .i_test_en  (i_test_en),
+      .o_busy     (tcdm_busy)
+  );
+
+  // Instruction cache
+  logic          refill_valid;
+  ni_burst_req_t refill_req;
+  logic          refill_ready;
+  logic          refill_rsp_valid;
+  ni_burst_rsp_t refill_rsp;
+  logic          icache_flush;
+  logic          icache_busy;
+
+  fm_icache #(
+      .CORES   (CORES),
+      .L2_BYTES(L2_BYTES)
+  ) u_icache (
+      .i_clk             (i_clk),
+      .i_rst_n           (cluster_rst_n_r),
+      .i_fetch_valid     (fetch_valid),
+      .i_fetch_addr      (fetch_addr),
+      .o_fetch_ready     (fetch_ready),
+      .o_fetch_rsp_valid (fetch_rsp_valid),
+      .o_fetch_rsp_data  (fetch_rsp_data),
+      .o_fetch_rsp_err   (fetch_rsp_err),
+      .i_fetch_kill      (fetch_kill),
+      .i_fence_i         (fence_i),
+      .o_refill_valid    (refill_valid),
+      .o_refill_req      (refill_req),
+      .i_refill_ready    (refill_ready),
+      .i_refill_rsp_valid(refill_rsp_valid),
+      .i_refill_rsp      (refill_rsp),
+      .i_flush           (icache_flush),
+      .o_perf_icache_miss(perf_icache_miss),
+      .o_perf_l0_miss    (perf_l0_miss),
+      .o_busy            (icache_busy)
+  );
+
+  // Peripheral bus
+  logic                    ebp_valid;
+  periph_req_t             ebp_req;
+  logic                    ebp_ready;
+  logic        [CORES-1:0] ebp_rsp_valid;
+  dmem_rsp_t   [CORES-1:0] ebp_rsp;
+  logic                    dma_reg_valid;
+  periph_req_t             dma_reg_req;
+  logic                    dma_reg_ready;
+  logic                    dma_reg_rsp_valid;
+  dmem_rsp_t               dma_reg_rsp;
+
+  fm_cluster_periph #(
+      .CORES(CORES)
+  ) u_periph (
+      .i_clk          (i_clk),
+      .i_rst_n        (cluster_rst_n_r),
+      .i_req_valid    (periph_req_valid),
+      .i_req          (periph_req),
+      .o_req_ready    (periph_req_ready),
+      .o_rsp_valid    (periph_rsp_valid),
+      .o_rsp          (periph_rsp),
+      .o_ebp_valid    (ebp_valid),
+      .o_ebp_req      (ebp_req),
+      .i_ebp_ready    (ebp_ready),
+      .i_ebp_rsp_valid(ebp_rsp_valid),
+      .i_ebp_rsp      (ebp_rsp),
+      .o_dma_valid    (dma_reg_valid),
+      .o_dma_req      (dma_reg_req),
+      .i_dma_ready    (dma_reg_ready),
+      .i_dma_rsp_valid(dma_reg_rsp_valid),
+      .i_dma_rsp      (dma_reg_rsp),
+      .o_icache_flush (icache_flush),
+      .i_icache_miss  (perf_icache_miss)
+  );
+
+  // DMA
+  logic                       dma_ni_req_valid;
+  ni_burst_req_t              dma_ni_req;
+  logic                       dma_ni_req_ready;
+  logic                       dma_ni_wdata_valid;
+  logic          [FLIT_W-1:0] dma_ni_wdata;
+  logic                       dma_ni_wdata_ready;
+  logic                       dma_ni_rsp_valid;
+  ni_burst_rsp_t              dma_ni_rsp;
+  logic                       dma_done_event;
+  logic                       dma_queue_nonempty;
+  logic                       dma_busy;
+
+  fm_dma #(
+      .CORES     (CORES),
+      .CLUSTERS  (CLUSTERS),
+      .TCDM_BYTES(TCDM_BYTES),
+      .L2_BYTES  (L2_BYTES)
+  ) u_dma (
+      .i_clk           (i_clk),
+      .i_rst_n         (cluster_rst_n_r),
+      .i_cluster_id    (i_cluster_id),
+      .i_reg_valid     (dma_reg_valid),
+      .i_reg_req       (dma_reg_req),
+      .o_reg_ready     (dma_reg_ready),
+      .o_reg_rsp_valid (dma_reg_rsp_valid),
+      .o_reg_rsp       (dma_reg_rsp),
+      .o_tcdm_req_valid(tcdm_req_valid[DMA_PORT+:4]),
+      .o_tcdm_req      (tcdm_req[DMA_PORT+:4]),
+      .i_tcdm_req_ready(tcdm_req_ready[DMA_PORT+:4]),
+      .i_tcdm_rsp_valid(tcdm_rsp_valid[DMA_PORT+:4]),
+      .i_tcdm_rsp      (tcdm_rsp[DMA_PORT+:4]),
+      .o_ni_req_valid  (dma_ni_req_valid),
+      .o_ni_req        (dma_ni_req),
+      .i_ni_req_ready  (dma_ni_req_ready),
+      .o_ni_wdata_valid(dma_ni_wdata_valid),
+      .o_ni_wdata      (dma_ni_wdata),
+      .i_ni_wdata_ready(dma_ni_wdata_ready),
+      .i_ni_rsp_valid  (dma_ni_rsp_valid),
+      .i_ni_rsp        (dma_ni_rsp),
+      .o_done_event    (dma_done_event),
+      .o_queue_nonempty(dma_queue_nonempty),
+      .o_busy          (dma_busy)
+  );
+
+  // Network interface, on the block reset
+  logic ni_busy;
+  logic ni_outstanding;
+  logic ni_wake;
+
+  fm_ni #(
+      .CORES     (CORES),
+      .MESH_X    (MESH_X),
+      .CLUSTERS  (CLUSTERS),
+      .BANKS     (BANKS),
+      .BANK_WORDS(BANK_WORDS)
+  ) u_ni (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_cluster_rst_n   (cluster_rst_n_r),
+      .i_x               (i_x),
+      .i_y               (i_y),
+      .i_flit            (i_flit),
+      .o_credit          (o_credit),
+      .o_flit            (o_flit),
+      .i_credit          (i_credit),
+      .i_refill_valid    (refill_valid),
+      .i_refill_req      (refill_req),
+      .o_refill_ready    (refill_ready),
+      .o_refill_rsp_valid(refill_rsp_valid),
+      .o_refill_rsp      (refill_rsp),
+      .i_dma_req_valid   (dma_ni_req_valid),
+      .i_dma_req         (dma_ni_req),
+      .o_dma_req_ready   (dma_ni_req_ready),
+      .i_dma_wdata_valid (dma_ni_wdata_valid),
+      .i_dma_wdata       (dma_ni_wdata),
+      .o_dma_wdata_ready (dma_ni_wdata_ready),
+      .o_dma_rsp_valid   (dma_ni_rsp_valid),
+      .o_dma_rsp         (dma_ni_rsp),
+      .i_core_req_valid  (core_ni_req_valid),
+      .i_core_req        (core_ni_req),
+      .o_core_req_ready  (core_ni_req_ready),
+      .o_core_rsp_valid  (core_ni_rsp_valid),
+      .o_core_rsp        (core_ni_rsp),
+      .i_vlsu_req_valid  (vlsu_ni_req_valid),
+      .i_vlsu_req        (vlsu_ni_req),
+      .o_vlsu_req_ready  (vlsu_ni_req_ready),
+      .o_vlsu_rsp_valid  (vlsu_ni_rsp_valid),
+      .o_vlsu_rsp        (vlsu_ni_rsp),
+      .o_tcdm_req_valid  (tcdm_req_valid[NI_PORT+:4]),
+      .o_tcdm_req        (tcdm_req[NI_PORT+:4]),
+      .i_tcdm_req_ready  (tcdm_req_ready[NI_PORT+:4]),
+      .i_tcdm_rsp_valid  (tcdm_rsp_valid[NI_PORT+:4]),
+      .i_tcdm_rsp        (tcdm_rsp[NI_PORT+:4]),
+      .o_busy            (ni_busy),
+      .o_outstanding     (ni_outstanding),
+      .o_wake_request    (ni_wake),
+      .o_reset_hold      (reset_hold)
+  );
+
+  // Event, barrier and power unit
+  logic [CORES-1:0] core_clk_en;
+  logic [CORES-1:0] vector_clk_en;
+  logic             dma_clk_en;
+  logic             icache_clk_en;
+  logic             tcdm_clk_en;
+
+  fm_ebp #(
+      .CORES(CORES)
+  ) u_ebp (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cluster_rst_n     (cluster_rst_n_r),
+      .i_test_en           (i_test_en),
+      .i_cluster_id        (i_cluster_id),
+      .i_reg_valid         (ebp_valid),
+      .i_reg_req           (ebp_req),
+      .o_reg_ready         (ebp_ready),
+      .o_reg_rsp_valid     (ebp_rsp_valid),
+      .o_reg_rsp           (ebp_rsp),
+      .i_wait_cancel       (wait_cancel),
+      .i_dma_event         (dma_done_event),
+      .i_doorbell_set      (i_doorbell_set),
+      .i_bus_error         (posted_err),
+      .i_ni_wake           (ni_wake),
+      .o_core_irq          (core_irq),
+      .o_host_irq_set      (o_host_irq_set),
+      .i_core_sleeping     (core_sleeping),
+      .i_core_busy         (core_busy | demux_busy),
+      .i_vector_busy       (~vector_idle),
+      .i_dma_busy          (dma_busy),
+      .i_dma_queue_nonempty(dma_queue_nonempty),
+      .i_ni_busy           (ni_busy || ni_outstanding),
+      .i_icache_busy       (icache_busy),
+      .i_tcdm_busy         (tcdm_busy),
+      .i_power_request     (i_power_request),
+      .o_core_clk_en       (core_clk_en),
+      .o_vector_clk_en     (vector_clk_en),
+      .o_dma_clk_en        (dma_clk_en),
+      .o_icache_clk_en     (icache_clk_en),
+      .o_tcdm_clk_en       (tcdm_clk_en),
+      .i_qreq_n            (i_qreq_n),
+      .o_qaccept_n         (o_qaccept_n),
+      .o_qdeny             (o_qdeny),
+      .o_qactive           (o_qactive),
+      .o_cluster_rst_req   (cluster_rst_req)
+  );
+
+  // Clock enables are computed but not yet applied to clock gates
+  logic unused_enables;
+  assign unused_enables = ^{core_clk_en, vector_clk_en, dma_clk_en, icache_clk_en, tcdm_clk_en};
 
 endmodule
