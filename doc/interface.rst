@@ -259,9 +259,10 @@ The APB register block is reset by ``i_rst_n`` only.
      - Debug module interface register ``n`` (``n`` = 0 to 127) of the
        RISC-V external debug specification.
 
-An access to an offset that is not listed returns zero and PSLVERR. A write
-to a cluster index that the build does not have is ignored and answered
-with PSLVERR.
+An access to an offset that is not listed, a write to a read-only
+register, and an access to a cluster index that the build does not have
+are ignored and answered with PSLVERR. When a cluster sets an interrupt
+status bit in the same cycle as the host clears it, the bit stays set.
 
 Cluster peripheral registers
 ----------------------------
@@ -328,7 +329,9 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x100 + 4u``
      - ``ACTIVITY[u]``
      - RO
-     - Enabled-cycle counter of unit ``u``. See the power section.
+     - Enabled-cycle counter of unit ``u``: cores 0 to 3, vector units 4
+       to 7, DMA 8, instruction cache 9, shared memory 10. Units that the
+       build does not have read zero.
 
 .. list-table:: Event status bits
    :header-rows: 1
@@ -347,13 +350,17 @@ Event and barrier unit (``0x1F00_0000``)
    * - 11
      - A posted store of this core failed.
 
+Reads of write-only registers return zero and writes to read-only
+registers are ignored. Only an unmapped offset is answered with an error.
+
 A barrier releases in the cycle in which its last participant arrives. A
 core that arrives twice before the release counts once. Writing
 ``BAR_MASK[b]`` clears the arrivals of barrier ``b``.
 
 A wait load to ``EVT_WAIT`` is answered as soon as
 ``EVT_STATUS & EVT_MASK`` is nonzero, without clearing anything. While it
-waits, the core counts as asleep. If the core has a pending enabled
+waits, the core counts as asleep. The load completes one cycle after the
+condition becomes true. If the core has a pending enabled
 interrupt or a debug halt request, the wait load is cancelled: it completes
 with no architectural effect and ``mepc`` (or ``dpc``) points at it, so it
 runs again when the handler returns.
@@ -414,7 +421,8 @@ index. A one-dimensional transfer has both counts equal to one.
      - ``PUSH``
      - RO
      - Pushes the staged descriptor and returns its ID (0 to 7), or
-       ``0xFFFF_FFFF`` if the queue is full and nothing was pushed.
+       ``0xFFFF_FFFF`` if the queue is full or an abort is in progress and
+       nothing was pushed.
    * - ``0x28``
      - ``STATUS``
      - RO
@@ -427,11 +435,15 @@ index. A one-dimensional transfer has both counts equal to one.
      - ``DESC_STATUS[d]``
      - RO
      - Status of descriptor ID ``d``: 0 pending, 1 done, 2 error,
-       3 aborted. A push of ID ``d`` sets it to pending.
+       3 aborted. A push of ID ``d`` sets it to pending. Reset value 1.
 
 Addresses, strides and lengths must be multiples of four, and each count at
-least one. Otherwise the descriptor completes at once with error and moves
-no data. Strides are signed two's complement.
+least one. Otherwise the descriptor completes with error and moves no data.
+It still completes in push order, after the descriptors queued before it.
+Strides are signed two's complement. The bursts of a later descriptor may
+run before an earlier descriptor completes, so software waits for a
+completion before it pushes a descriptor that reads what an earlier one
+writes.
 
 A descriptor completes after the write response of its last burst, with
 status done. An error response to any of its reads or writes completes it
@@ -501,9 +513,10 @@ completions.
 Scalar core
 -----------
 
-Each core implements RV32IMC, Zicsr and Zifencei, with machine and user
-modes, and the vector subset below. AMOs, LR and SC (the A extension's
-encodings) are executed by the shared memory. The core has four PMP
+Each core implements RV32IMAC, Zicsr and Zifencei, with machine and user
+modes, and the vector subset below. AMOs, LR and SC are executed by the
+shared memory, so they are limited as the address map says, and
+``misa.A`` is set. The core has four PMP
 regions (``pmpcfg0``, ``pmpaddr0`` to ``pmpaddr3``, with OFF, TOR, NA4,
 NAPOT and lock). ``mtvec`` supports direct mode only.
 
@@ -548,8 +561,10 @@ tests depend on them:
 Performance counters: ``mcycle``, ``minstret`` and ``mhpmcounter3`` to
 ``mhpmcounter8`` count shared-cache misses, L0 misses, shared-memory
 conflict stall cycles, vector instructions issued, vector stall cycles and
-cycles asleep, in that order. They do not advance while the core's clock
-is gated, except ``mhpmcounter8``, which counts sleep requests.
+sleep requests (WFI and wait loads), in that order. ``mcycle`` and
+``minstret`` are 64 bits wide. The event counters are 32 bits wide and
+their upper halves read zero. ``mcountinhibit`` implements bits 0 and 2 to
+8. Counters do not advance while the core's clock is gated.
 
 Vector instructions
 -------------------
