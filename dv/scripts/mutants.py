@@ -173,7 +173,11 @@ def run_one(row, build):
             lines = handle.readlines()
         number = int(row["line"]) - 1
         if number >= len(lines) or row["old"] not in lines[number]:
-            return "line is gone"
+            # Edits above the line move it: follow it when its text is still unique
+            places = [index for index, text in enumerate(lines) if row["old"] in text]
+            if len(places) != 1:
+                return "line is gone"
+            number = places[0]
         lines[number] = lines[number].replace(row["old"], row["new"], 1)
         with open(path, "w") as handle:
             handle.writelines(lines)
