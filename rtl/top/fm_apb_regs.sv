@@ -1,6 +1,7 @@
 // Host registers behind the APB4 slave
 module fm_apb_regs
   import fm_pkg::*;
+  import fm_debug_pkg::*;
 #(
     parameter int CLUSTERS = LARGE_CLUSTERS,
     parameter int CORES = LARGE_CORES,
@@ -36,7 +37,15 @@ module fm_apb_regs
     // Q-channel state, as seen on the block's ports
     input logic [CLUSTERS-1:0] i_qreq_n,
     input logic [CLUSTERS-1:0] i_qaccept_n,
-    input logic [CLUSTERS-1:0] i_qdeny
+    input logic [CLUSTERS-1:0] i_qdeny,
+
+    // Debug module interface
+    output logic                  o_dmi_valid,
+    output logic                  o_dmi_write,
+    output logic [DMI_ADDR_W-1:0] o_dmi_addr,
+    output logic [          31:0] o_dmi_wdata,
+    input  logic                  i_dmi_rsp_valid,
+    input  logic [          31:0] i_dmi_rsp_rdata
 );
 
   localparam logic [31:0] ID_VALUE = 32'h464D_0100;
@@ -76,15 +85,19 @@ module fm_apb_regs
   logic [31:0] read_data;
   logic error;
   qstate_e [CLUSTERS-1:0] qstate;
+  logic dmi_window;
+  logic dmi_access;
+  logic dmi_wait_r;
 
-  // Block reset holds off every access
-  assign o_pready = i_rst_n;
+  // Block reset holds off every access, and a DMI access waits for its answer
+  assign o_pready = i_rst_n && !(dmi_access && !i_dmi_rsp_valid);
   assign access = i_psel && i_penable && i_rst_n;
   assign write = access && i_pwrite;
   assign word = i_paddr[11:2];
   assign cluster_field = i_paddr[4:2];
   assign cluster_ok = {1'b0, cluster_field} < 4'(CLUSTERS);
   assign strobes_ok = (i_pstrb == 4'hF);
+  assign dmi_window = (word[9:DMI_ADDR_W] == ADDR_DMI[11:DMI_ADDR_W+2]);
 
   always_comb begin
     for (int c = 0; c < CLUSTERS; c++) begin
@@ -99,9 +112,8 @@ module fm_apb_regs
   always_comb begin
     read_data = '0;
     error = 1'b0;
-    if ({word, 2'b00} >= ADDR_DMI) begin
-      // No debug module is attached yet, so the window answers with an error
-      error = 1'b1;
+    if (dmi_window) begin
+      read_data = i_dmi_rsp_rdata;
     end else if (word == ADDR_ID[11:2]) begin
       read_data = ID_VALUE;
       error = i_pwrite;
@@ -132,8 +144,25 @@ module fm_apb_regs
     if (i_pwrite && !strobes_ok) error = 1'b1;
   end
 
-  assign o_prdata  = (access && !i_pwrite && !error) ? read_data : '0;
+  assign o_prdata = (access && !i_pwrite && !error) ? read_data : '0;
   assign o_pslverr = access && error;
+
+  // DMI window, one request per APB access
+  assign dmi_access = access && dmi_window && !error;
+  assign o_dmi_valid = dmi_access && !dmi_wait_r;
+  assign o_dmi_write = i_pwrite;
+  assign o_dmi_addr = word[DMI_ADDR_W-1:0];
+  assign o_dmi_wdata = i_pwdata;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dmi_wait_r <= 1'b0;
+    end else if (o_dmi_valid) begin
+      dmi_wait_r <= 1'b1;
+    end else if (i_dmi_rsp_valid) begin
+      dmi_wait_r <= 1'b0;
+    end
+  end
 
   // Registers
   always_ff @(posedge i_clk) begin
@@ -183,6 +212,13 @@ module fm_apb_regs
 
   a_error_only_in_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> access);
+
+  a_dmi_response_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dmi_rsp_valid |-> dmi_wait_r);
+
+  a_dmi_access_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    dmi_wait_r && !i_dmi_rsp_valid |-> dmi_access);
 `endif
 
 endmodule

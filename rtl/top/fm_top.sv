@@ -85,6 +85,7 @@ module fm_top
   localparam int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X;
   localparam int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y;
   localparam int ROUTERS = MESH_X * MESH_Y;
+  localparam int HARTS = CLUSTERS * CORES;
   localparam int VC_DEPTH = 4;
 
   // Neighbour of router r through port p, or -1 at the edge
@@ -113,6 +114,34 @@ module fm_top
   logic [CLUSTERS-1:0][7:0] doorbell_set;
   logic [CLUSTERS-1:0][31:0] host_irq_set;
 
+  // Debug
+  logic dmi_valid;
+  logic dmi_write;
+  logic [fm_debug_pkg::DMI_ADDR_W-1:0] dmi_addr;
+  logic [31:0] dmi_wdata;
+  logic dmi_rsp_valid;
+  logic [31:0] dmi_rsp_rdata;
+  logic ndmreset;
+  logic [HARTS-1:0] debug_halt_req;
+  logic [HARTS-1:0] debug_resume_req;
+  logic [HARTS-1:0] debug_halted;
+  logic [HARTS-1:0] debug_unavailable;
+  logic [HARTS-1:0] dbg_reg_valid;
+  logic dbg_reg_write;
+  logic [15:0] dbg_reg_num;
+  logic [31:0] dbg_reg_wdata;
+  logic [HARTS-1:0] dbg_reg_done;
+  logic [HARTS-1:0][31:0] dbg_reg_rdata;
+  logic [HARTS-1:0] dbg_reg_err;
+  logic sba_valid;
+  logic sba_we;
+  logic [31:0] sba_addr;
+  logic [31:0] sba_wdata;
+  logic sba_ready;
+  logic sba_rsp_valid;
+  logic [31:0] sba_rsp_rdata;
+  logic sba_rsp_err;
+
   fm_apb_regs #(
       .CLUSTERS(CLUSTERS),
       .CORES   (CORES),
@@ -139,7 +168,46 @@ module fm_top
       .o_irq          (o_irq),
       .i_qreq_n       (i_qreq_n),
       .i_qaccept_n    (o_qaccept_n),
-      .i_qdeny        (o_qdeny)
+      .i_qdeny        (o_qdeny),
+      .o_dmi_valid    (dmi_valid),
+      .o_dmi_write    (dmi_write),
+      .o_dmi_addr     (dmi_addr),
+      .o_dmi_wdata    (dmi_wdata),
+      .i_dmi_rsp_valid(dmi_rsp_valid),
+      .i_dmi_rsp_rdata(dmi_rsp_rdata)
+  );
+
+  fm_debug #(
+      .HARTS(HARTS)
+  ) u_debug (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_dmi_valid    (dmi_valid),
+      .i_dmi_write    (dmi_write),
+      .i_dmi_addr     (dmi_addr),
+      .i_dmi_wdata    (dmi_wdata),
+      .o_dmi_rsp_valid(dmi_rsp_valid),
+      .o_dmi_rsp_rdata(dmi_rsp_rdata),
+      .o_ndmreset     (ndmreset),
+      .o_halt_req     (debug_halt_req),
+      .o_resume_req   (debug_resume_req),
+      .i_halted       (debug_halted),
+      .i_unavailable  (debug_unavailable),
+      .o_reg_valid    (dbg_reg_valid),
+      .o_reg_write    (dbg_reg_write),
+      .o_reg_num      (dbg_reg_num),
+      .o_reg_wdata    (dbg_reg_wdata),
+      .i_reg_done     (dbg_reg_done),
+      .i_reg_rdata    (dbg_reg_rdata),
+      .i_reg_err      (dbg_reg_err),
+      .o_sba_valid    (sba_valid),
+      .o_sba_we       (sba_we),
+      .o_sba_addr     (sba_addr),
+      .o_sba_wdata    (sba_wdata),
+      .i_sba_ready    (sba_ready),
+      .i_sba_rsp_valid(sba_rsp_valid),
+      .i_sba_rsp_rdata(sba_rsp_rdata),
+      .i_sba_rsp_err  (sba_rsp_err)
   );
 
   // Mesh
@@ -201,17 +269,14 @@ module fm_top
       .o_credit       (memtile_credit),
       .o_flit         (memtile_out),
       .i_credit       (credit_out[0][PORT_WEST]),
-      // No debug module is attached yet, so system bus access stays idle
-      /* verilator lint_off PINCONNECTEMPTY */
-      .i_sba_valid    (1'b0),
-      .i_sba_we       (1'b0),
-      .i_sba_addr     ('0),
-      .i_sba_wdata    ('0),
-      .o_sba_ready    (),
-      .o_sba_rsp_valid(),
-      .o_sba_rsp_rdata(),
-      .o_sba_rsp_err  (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .i_sba_valid    (sba_valid),
+      .i_sba_we       (sba_we),
+      .i_sba_addr     (sba_addr),
+      .i_sba_wdata    (sba_wdata),
+      .o_sba_ready    (sba_ready),
+      .o_sba_rsp_valid(sba_rsp_valid),
+      .o_sba_rsp_rdata(sba_rsp_rdata),
+      .o_sba_rsp_err  (sba_rsp_err),
       .o_axi_awid     (o_axi_awid),
       .o_axi_awaddr   (o_axi_awaddr),
       .o_axi_awlen    (o_axi_awlen),
@@ -278,20 +343,18 @@ module fm_top
         .i_doorbell_set     (doorbell_set[c]),
         .i_power_request    (power_request[c]),
         .o_host_irq_set     (host_irq_set[c]),
-        /* verilator lint_off PINCONNECTEMPTY */
-        .i_ndmreset         (1'b0),
-        .i_debug_halt_req   ('0),
-        .i_debug_resume_req ('0),
-        .o_debug_halted     (),
-        .o_debug_unavailable(),
-        .i_dbg_reg_valid    ('0),
-        .i_dbg_reg_write    (1'b0),
-        .i_dbg_reg_num      ('0),
-        .i_dbg_reg_wdata    ('0),
-        .o_dbg_reg_done     (),
-        .o_dbg_reg_rdata    (),
-        .o_dbg_reg_err      (),
-        /* verilator lint_on PINCONNECTEMPTY */
+        .i_ndmreset         (ndmreset),
+        .i_debug_halt_req   (debug_halt_req[c*CORES+:CORES]),
+        .i_debug_resume_req (debug_resume_req[c*CORES+:CORES]),
+        .o_debug_halted     (debug_halted[c*CORES+:CORES]),
+        .o_debug_unavailable(debug_unavailable[c*CORES+:CORES]),
+        .i_dbg_reg_valid    (dbg_reg_valid[c*CORES+:CORES]),
+        .i_dbg_reg_write    (dbg_reg_write),
+        .i_dbg_reg_num      (dbg_reg_num),
+        .i_dbg_reg_wdata    (dbg_reg_wdata),
+        .o_dbg_reg_done     (dbg_reg_done[c*CORES+:CORES]),
+        .o_dbg_reg_rdata    (dbg_reg_rdata[c*CORES+:CORES]),
+        .o_dbg_reg_err      (dbg_reg_err[c*CORES+:CORES]),
         .i_qreq_n           (i_qreq_n[c]),
         .o_qaccept_n        (o_qaccept_n[c]),
         .o_qdeny            (o_qdeny[c]),
