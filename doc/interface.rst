@@ -256,13 +256,201 @@ The APB register block is reset by ``i_rst_n`` only.
      - ``DMI[n]``
      - RW
      - --
-     - Debug module interface register ``n`` (``n`` = 0 to 127) of the
-       RISC-V external debug specification.
+     - Debug module interface register ``n`` (``n`` = 0 to 127). See the
+       debug module below. Each access takes one wait state.
 
 An access to an offset that is not listed, a write to a read-only
 register, and an access to a cluster index that the build does not have
 are ignored and answered with PSLVERR. When a cluster sets an interrupt
 status bit in the same cycle as the host clears it, the bit stays set.
+
+Debug module
+------------
+
+The debug module follows the RISC-V External Debug Support specification,
+version 0.13.2. It serves every hart of the block, reaches the cores through
+their debug ports and the memory through the memory tile's system bus port.
+The host reaches its registers through the ``DMI[n]`` window of the host
+registers. Harts are numbered as in ``mhartid`` (cluster times cores per
+cluster plus core).
+
+Every access to the DMI window takes exactly one wait state, so a DMI access
+is a setup cycle and two access cycles. The debug module is reset by
+``i_rst_n`` only, and ``ndmreset`` does not reset it.
+
+Registers
+~~~~~~~~~
+
+Only the registers below are implemented. Every other DMI register
+(``data1`` and up, ``abstractauto``, ``progbuf``, ``authdata``,
+``sbaddress1`` to ``sbaddress3``, ``sbdata1`` to ``sbdata3``, ``haltsum1``
+and up) reads as zero and ignores writes. ``command`` is write-only and reads
+as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - DMI
+     - APB offset
+     - Register
+     - Implemented fields
+   * - ``0x04``
+     - ``0x410``
+     - ``data0``
+     - All 32 bits.
+   * - ``0x10``
+     - ``0x440``
+     - ``dmcontrol``
+     - ``haltreq`` (write-only), ``resumereq`` (write-only),
+       ``ackhavereset`` (write-only), ``hartsello``, ``ndmreset``,
+       ``dmactive``. ``hasel``, ``hartselhi``, ``hartreset``,
+       ``setresethaltreq`` and ``clrresethaltreq`` read as zero and ignore
+       writes.
+   * - ``0x11``
+     - ``0x444``
+     - ``dmstatus``
+     - ``version`` = 2, ``authenticated`` = 1, ``impebreak`` = 0,
+       ``hasresethaltreq`` = 0, and the all/any pairs of ``halted``,
+       ``running``, ``unavail``, ``nonexistent``, ``resumeack`` and
+       ``havereset`` for the selected hart (both bits of a pair are always
+       equal).
+   * - ``0x12``
+     - ``0x448``
+     - ``hartinfo``
+     - Zero. There are no memory-mapped data registers.
+   * - ``0x16``
+     - ``0x458``
+     - ``abstractcs``
+     - ``progbufsize`` = 0, ``busy``, ``cmderr`` (write 1 to clear),
+       ``datacount`` = 1.
+   * - ``0x17``
+     - ``0x45C``
+     - ``command``
+     - Access register only.
+   * - ``0x38``
+     - ``0x4E0``
+     - ``sbcs``
+     - ``sbversion`` = 1, ``sbbusyerror`` (write 1 to clear), ``sbbusy``,
+       ``sbreadonaddr``, ``sbaccess`` (reset 2), ``sbautoincrement``,
+       ``sbreadondata``, ``sberror`` (write 1 to clear), ``sbasize`` = 32,
+       ``sbaccess32`` = 1, the other size bits 0.
+   * - ``0x39``
+     - ``0x4E4``
+     - ``sbaddress0``
+     - All 32 bits.
+   * - ``0x3C``
+     - ``0x4F0``
+     - ``sbdata0``
+     - All 32 bits.
+   * - ``0x40``
+     - ``0x500``
+     - ``haltsum0``
+     - Bit ``h`` is set while hart ``h`` is halted.
+
+``hartsello`` keeps the low ``log2(harts) + 1`` bits (5 in the large build,
+3 in the small build). A debugger that writes all ones reads back the width,
+and every hart number from the number of harts up reads as nonexistent.
+
+While ``dmactive`` is 0 only ``dmactive`` can be written. Clearing it resets
+every register to its reset value and drops every halt and resume request,
+and it is ignored by the harts, so a halted hart stays halted. ``havereset``
+is not affected. A write that clears ``dmactive`` changes no other field.
+
+Run control
+~~~~~~~~~~~
+
+A hart is unavailable while its cluster is in reset (stopped by its
+Q-channel, held by ``ndmreset``, or still in the reset hold of its network
+interface). Every hart reads as unavailable while ``ndmreset`` is set. An
+unavailable hart reads as neither halted nor running. A hart that is
+neither unavailable nor halted reads as running, including a hart whose
+``FETCH_EN`` bit is clear.
+
+``haltreq`` sets or clears the halt request of the selected hart, and the
+request stays asserted until a write clears it. A hart that leaves reset with
+its halt request asserted halts before its first fetch, with ``dpc`` equal to
+``BOOT_ADDR``. A halt request to an unavailable hart therefore takes effect
+when its cluster leaves reset. This gives a halt-on-reset sequence: set
+``haltreq``, set and clear ``ndmreset``, then wait for ``allhalted``.
+
+``resumereq`` with ``haltreq`` clear in the same write clears ``resumeack``
+of the selected hart and resumes it once. ``resumeack`` is set as soon as the
+hart is seen running. A hart that is already running when the request is
+written is acknowledged at once. A request to an unavailable hart is dropped
+and leaves ``resumeack`` clear. With ``dcsr.step`` set, the hart executes
+one instruction and halts again.
+
+``havereset`` is set for every hart by the block reset and while the hart is
+unavailable. ``ackhavereset`` clears it for the selected hart.
+
+Abstract commands
+~~~~~~~~~~~~~~~~~
+
+Only access register commands with ``aarsize`` = 2 are supported. Registers
+``0x1000`` to ``0x101F`` are the GPRs and ``0x0000`` to ``0x0FFF`` the CSRs.
+The command is checked in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Result
+   * - ``busy`` is set
+     - ``cmderr`` = 1 (busy), the command is ignored.
+   * - ``cmderr`` is not 0
+     - The command is ignored.
+   * - ``cmdtype`` is not 0, ``aarpostincrement`` or ``postexec`` is set, or
+       ``transfer`` is set with ``aarsize`` other than 2
+     - ``cmderr`` = 2 (not supported).
+   * - The selected hart is not halted (running, unavailable, nonexistent, or
+       with a resume request still pending)
+     - ``cmderr`` = 4 (halt/resume).
+   * - ``transfer`` is 0
+     - Nothing is done, no error.
+   * - The core reports an error (a register it does not have, a write to a
+       read-only CSR)
+     - ``cmderr`` = 3 (exception). ``data0`` is unchanged.
+   * - The hart becomes unavailable before it answers
+     - ``cmderr`` = 4. The command is abandoned.
+
+A command is busy from its write until the core answers. A read writes the
+value into ``data0``. While busy, a write to ``command``, ``abstractcs`` or
+``data0`` and a read of ``data0`` set ``cmderr`` to 1 if it is 0, and have no
+other effect. ``cmderr`` keeps its first error until written with ones.
+
+System bus access
+~~~~~~~~~~~~~~~~~
+
+One 32-bit access is in flight at a time. An access starts when no error is
+recorded (``sberror`` = 0 and ``sbbusyerror`` = 0) and:
+
+* ``sbaddress0`` is written with ``sbreadonaddr`` set (read at the new
+  address),
+* ``sbdata0`` is written (write of the new data to ``sbaddress0``),
+* ``sbdata0`` is read with ``sbreadondata`` set (the read returns the old
+  value and starts a read of ``sbaddress0``).
+
+A write of ``sbaddress0`` or ``sbdata0`` or a read of ``sbdata0`` while
+``sbbusy`` is set sets ``sbbusyerror`` and has no other effect. With
+``sbautoincrement`` set, ``sbaddress0`` advances by 4 after every access
+that succeeds.
+
+.. list-table:: sberror
+   :header-rows: 1
+
+   * - Value
+     - Cause
+   * - 2
+     - The access got an error response (unmapped address, stopped cluster,
+       AXI ``SLVERR`` or ``DECERR``). ``sbaddress0`` does not advance.
+   * - 3
+     - The address is not a multiple of 4. Nothing goes to the bus.
+   * - 4
+     - ``sbaccess`` is not 2. Nothing goes to the bus.
+
+System bus accesses are not affected by ``ndmreset``. An access that is in
+flight when ``dmactive`` is cleared still completes on the bus, ``sbbusy``
+stays set until it does, and its result is dropped.
 
 Cluster peripheral registers
 ----------------------------

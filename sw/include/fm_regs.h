@@ -23,6 +23,18 @@
 #define FM_APB_DMI(n)            (0x400u + 4u * (n))
 #define FM_APB_ID_VALUE          0x464D0100u
 
+/* Debug module registers, for FM_APB_DMI(n) */
+#define FM_DMI_DATA0             0x04u
+#define FM_DMI_DMCONTROL         0x10u
+#define FM_DMI_DMSTATUS          0x11u
+#define FM_DMI_HARTINFO          0x12u
+#define FM_DMI_ABSTRACTCS        0x16u
+#define FM_DMI_COMMAND           0x17u
+#define FM_DMI_SBCS              0x38u
+#define FM_DMI_SBADDRESS0        0x39u
+#define FM_DMI_SBDATA0           0x3Cu
+#define FM_DMI_HALTSUM0          0x40u
+
 /* Event and barrier unit */
 #define FM_EBP_BASE              (FM_PERIPH_BASE + 0x0000u)
 #define FM_EBP_CORE_ID           (FM_EBP_BASE + 0x000u)
