@@ -16,12 +16,20 @@ slang_param_small := -G SMALL=1
 TEST_TARGETS :=
 UNIT_TARGETS :=
 
-.PHONY: all ci lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all ci ci-static ci-dynamic mutants lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
-# The test command of the README, run by continuous integration
-ci: lint elab test mutants
+# The test command of the README, run by continuous integration. The static
+# checks and the simulations share no outputs, so they run side by side.
+ci:
+	$(MAKE) -j2 --output-sync=recurse ci-static ci-dynamic
+
+ci-static:
+	$(MAKE) -j1 lint elab
+
+ci-dynamic:
+	$(MAKE) -j1 test mutants
 
 include $(sort $(wildcard mk/*.mk))
 
