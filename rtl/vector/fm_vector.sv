@@ -1,6 +1,7 @@
 // Vector unit of one core: sequencer, lanes with their NLUs, load-store unit
 module fm_vector
   import fm_pkg::*;
+  import fm_vector_pkg::*;
 #(
     parameter int LANES = LARGE_LANES,
     parameter int CLUSTERS = LARGE_CLUSTERS,
@@ -43,5 +44,251 @@ module fm_vector
 
     output logic o_perf_vstall
 );
+
+  localparam int NUM_DONE = 5;
+
+  // Sequencer and scoreboard
+  logic [3:0] uop_valid;
+  uop_t uop;
+  logic [3:0] uop_ready;
+  sb_query_t [3:0] query;
+  logic [3:0] hazard;
+  sb_read_update_t [3:0] read_update;
+  sb_event_t [3:0] mask_read;
+  sb_write_update_t [3:0] write_update;
+  sb_event_t [NUM_DONE-1:0] done;
+  vdone_t [NUM_DONE-1:0] done_info;
+
+  // Lane connections
+  logic [LANES-1:0][LANE_VREG_WORDS-1:0][31:0] v0;
+  pipe_issue_t alu_issue;
+  logic [LANES-1:0][3:0] alu_active;
+  logic [LANES-1:0][3:0] alu_mask_bits;
+  vrf_write_t [LANES-1:0] alu_write;
+  logic alu_write_mask;
+  vrf_write_t alu_scalar_write;
+  logic [LANES-1:0][31:0] lane_a;
+  logic [LANES-1:0][31:0] lane_b;
+  logic [LANES-1:0][3:0] lane_compare;
+  logic [LANES-1:0][3:0][31:0] red_acc;
+
+  pipe_issue_t mul_issue;
+  vrf_write_t [LANES-1:0] mul_write;
+  pipe_issue_t nlu_issue;
+  vrf_write_t [LANES-1:0] nlu_write;
+
+  // Element enables and stages that only the ALU uses
+  logic [LANES-1:0][3:0] mul_active;
+  logic [LANES-1:0][3:0] mul_mask_bits;
+  pipe_stage_t [MUL_WRITE_DELAY-1:0] mul_stages;
+  logic [LANES-1:0][3:0] nlu_active;
+  logic [LANES-1:0][3:0] nlu_mask_bits;
+  pipe_stage_t [NLU_WRITE_DELAY-1:0] nlu_stages;
+  logic unused_pipe_outputs;
+
+  assign unused_pipe_outputs = ^{mul_active, mul_mask_bits, mul_stages, nlu_active, nlu_mask_bits,
+                                 nlu_stages};
+
+  logic [VADDR_W-1:0] lsu_raddr_data;
+  logic [VADDR_W-1:0] lsu_raddr_index;
+  logic [LANES-1:0][31:0] lsu_data;
+  logic [LANES-1:0][31:0] lsu_index;
+  vrf_write_t [LANES-1:0] lsu_write;
+
+  fm_vseq #(
+      .LANES   (LANES),
+      .NUM_DONE(NUM_DONE)
+  ) u_seq (
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_vq_valid            (i_vq_valid),
+      .i_vq                  (i_vq),
+      .o_vq_ready            (o_vq_ready),
+      .i_scalar_store_pending(i_scalar_store_pending),
+      .o_uop_valid           (uop_valid),
+      .o_uop                 (uop),
+      .i_uop_ready           (uop_ready),
+      .i_query               (query),
+      .o_hazard              (hazard),
+      .i_read_update         (read_update),
+      .i_mask_read           (mask_read),
+      .i_write_update        (write_update),
+      .i_done                (done),
+      .i_done_info           (done_info),
+      .o_vdone_valid         (o_vdone_valid),
+      .o_vdone               (o_vdone),
+      .o_idle                (o_idle),
+      .o_stall               (o_perf_vstall)
+  );
+
+  // ALU pipe with the mask unit and the reduction tree
+  fm_valu_ctrl #(
+      .LANES(LANES)
+  ) u_alu (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uop_valid   (uop_valid[PIPE_ALU]),
+      .i_uop         (uop),
+      .o_uop_ready   (uop_ready[PIPE_ALU]),
+      .i_v0          (v0),
+      .o_query       (query[PIPE_ALU]),
+      .i_hazard      (hazard[PIPE_ALU]),
+      .o_read_update (read_update[PIPE_ALU]),
+      .o_mask_read   (mask_read[PIPE_ALU]),
+      .o_write_update(write_update[PIPE_ALU]),
+      .o_done        (done[0]),
+      .o_done_info   (done_info[0]),
+      .o_reduce_done (done[1]),
+      .o_issue       (alu_issue),
+      .o_active      (alu_active),
+      .o_mask_bits   (alu_mask_bits),
+      .i_lane_a      (lane_a),
+      .i_lane_b      (lane_b),
+      .i_lane_compare(lane_compare),
+      .i_red_acc     (red_acc),
+      .o_write       (alu_write),
+      .o_write_mask  (alu_write_mask),
+      .o_scalar_write(alu_scalar_write)
+  );
+
+  assign done_info[1] = '0;
+
+  // Multiply pipe
+  fm_vpipe #(
+      .LANES      (LANES),
+      .KIND       (PIPE_MUL),
+      .WRITE_DELAY(MUL_WRITE_DELAY)
+  ) u_mul (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uop_valid   (uop_valid[PIPE_MUL]),
+      .i_uop         (uop),
+      .o_uop_ready   (uop_ready[PIPE_MUL]),
+      .i_v0          (v0),
+      .o_query       (query[PIPE_MUL]),
+      .i_hazard      (hazard[PIPE_MUL]),
+      .o_read_update (read_update[PIPE_MUL]),
+      .o_mask_read   (mask_read[PIPE_MUL]),
+      .o_write_update(write_update[PIPE_MUL]),
+      .o_done        (done[2]),
+      .o_issue       (mul_issue),
+      .o_active      (mul_active),
+      .o_mask_bits   (mul_mask_bits),
+      .o_stages      (mul_stages),
+      .o_write       (mul_write)
+  );
+
+  assign done_info[2] = '0;
+
+  // Non-linear pipe
+  fm_vpipe #(
+      .LANES      (LANES),
+      .KIND       (PIPE_NLU),
+      .WRITE_DELAY(NLU_WRITE_DELAY)
+  ) u_nlu (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uop_valid   (uop_valid[PIPE_NLU]),
+      .i_uop         (uop),
+      .o_uop_ready   (uop_ready[PIPE_NLU]),
+      .i_v0          (v0),
+      .o_query       (query[PIPE_NLU]),
+      .i_hazard      (hazard[PIPE_NLU]),
+      .o_read_update (read_update[PIPE_NLU]),
+      .o_mask_read   (mask_read[PIPE_NLU]),
+      .o_write_update(write_update[PIPE_NLU]),
+      .o_done        (done[3]),
+      .o_issue       (nlu_issue),
+      .o_active      (nlu_active),
+      .o_mask_bits   (nlu_mask_bits),
+      .o_stages      (nlu_stages),
+      .o_write       (nlu_write)
+  );
+
+  assign done_info[3] = '0;
+
+  // Load-store unit
+  fm_vlsu #(
+      .LANES     (LANES),
+      .CLUSTERS  (CLUSTERS),
+      .TCDM_BYTES(TCDM_BYTES),
+      .L2_BYTES  (L2_BYTES)
+  ) u_lsu (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cluster_id    (i_cluster_id),
+      .i_core_id       (i_core_id),
+      .i_uop_valid     (uop_valid[PIPE_LSU]),
+      .i_uop           (uop),
+      .o_uop_ready     (uop_ready[PIPE_LSU]),
+      .i_v0            (v0),
+      .o_query         (query[PIPE_LSU]),
+      .i_hazard        (hazard[PIPE_LSU]),
+      .o_read_update   (read_update[PIPE_LSU]),
+      .o_mask_read     (mask_read[PIPE_LSU]),
+      .o_write_update  (write_update[PIPE_LSU]),
+      .o_done          (done[4]),
+      .o_done_info     (done_info[4]),
+      .o_retire        (o_vmem_retire),
+      .o_raddr_data    (lsu_raddr_data),
+      .i_data          (lsu_data),
+      .o_raddr_index   (lsu_raddr_index),
+      .i_index         (lsu_index),
+      .o_write         (lsu_write),
+      .i_pmp_cfg       (i_pmp_cfg),
+      .i_pmp_addr      (i_pmp_addr),
+      .i_priv_user     (i_priv_user),
+      .o_tcdm_req_valid(o_tcdm_req_valid),
+      .o_tcdm_req      (o_tcdm_req),
+      .i_tcdm_req_ready(i_tcdm_req_ready),
+      .i_tcdm_rsp_valid(i_tcdm_rsp_valid),
+      .i_tcdm_rsp      (i_tcdm_rsp),
+      .o_ni_req_valid  (o_ni_req_valid),
+      .o_ni_req        (o_ni_req),
+      .i_ni_req_ready  (i_ni_req_ready),
+      .i_ni_rsp_valid  (i_ni_rsp_valid),
+      .i_ni_rsp        (i_ni_rsp)
+  );
+
+  // Lanes
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    fm_vlane u_lane (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_alu            (alu_issue),
+        .i_alu_active     (alu_active[lane]),
+        .i_alu_mask       (alu_mask_bits[lane]),
+        .i_alu_write      (alu_write[lane]),
+        .i_alu_write_mask (alu_write_mask),
+        .o_alu_a          (lane_a[lane]),
+        .o_alu_b          (lane_b[lane]),
+        .o_alu_compare    (lane_compare[lane]),
+        .o_red_acc        (red_acc[lane]),
+        .i_mul            (mul_issue),
+        .i_mul_write      (mul_write[lane]),
+        .i_nlu            (nlu_issue),
+        .i_nlu_write      (nlu_write[lane]),
+        .i_lsu_raddr_data (lsu_raddr_data),
+        .o_lsu_data       (lsu_data[lane]),
+        .i_lsu_raddr_index(lsu_raddr_index),
+        .o_lsu_index      (lsu_index[lane]),
+        .i_lsu_write      (lsu_write[lane]),
+        .i_scalar_write   ((lane == 0) ? alu_scalar_write : '0),
+        .o_v0             (v0[lane])
+    );
+  end
+
+`ifndef SYNTHESIS
+  property p_vq_no_accept_in_reset;
+    @(posedge i_clk) !i_rst_n |-> !o_vq_ready && (o_tcdm_req_valid == '0) && !o_ni_req_valid;
+  endproperty
+  assert property (p_vq_no_accept_in_reset);
+
+  property p_idle_exact;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_idle |-> (o_tcdm_req_valid == '0) && !o_ni_req_valid && !o_vdone_valid;
+  endproperty
+  assert property (p_idle_exact);
+`endif
 
 endmodule

@@ -1,2 +1,13 @@
-fm_vector.sv
+fm_vector_pkg.sv
+fm_vsb.sv
+fm_vseq.sv
+fm_vpipe.sv
+fm_valu_element.sv
+fm_valu_ctrl.sv
+fm_vreduce.sv
+fm_vmul.sv
 fm_nlu.sv
+fm_vlane.sv
+fm_vlsu_check.sv
+fm_vlsu.sv
+fm_vector.sv

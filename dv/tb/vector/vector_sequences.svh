@@ -1,0 +1,701 @@
+// Instruction encodings, random generation and the test sequences
+
+localparam bit [2:0] OPIVV = 3'b000;
+localparam bit [2:0] OPMVV = 3'b010;
+localparam bit [2:0] OPIVI = 3'b011;
+localparam bit [2:0] OPIVX = 3'b100;
+localparam bit [2:0] OPMVX = 3'b110;
+
+function automatic bit [31:0] opv(bit [5:0] funct6, bit vm, int vs2, int vs1, bit [2:0] funct3,
+                                  int vd);
+  return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), 7'h57};
+endfunction
+
+function automatic bit [31:0] custom0(bit [5:0] funct6, bit vm, int vs2, int vs1, bit [2:0] funct3,
+                                      int vd);
+  return {funct6, vm, 5'(vs2), 5'(vs1), funct3, 5'(vd), 7'h0B};
+endfunction
+
+function automatic bit [2:0] width_code(int bytes);
+  return (bytes == 1) ? 3'b000 : (bytes == 2) ? 3'b101 : 3'b110;
+endfunction
+
+function automatic bit [31:0] memory_insn(bit store, int mop, bit vm, int field, int bytes, int vd);
+  return {
+    3'b000, 1'b0, 2'(mop), vm, 5'(field), 5'd10, width_code(bytes), 5'(vd), store ? 7'h27 : 7'h07
+  };
+endfunction
+
+function automatic vinsn_t make(bit [31:0] insn, int sew_log, int lmul_log, int vl, int vstart,
+                                bit [31:0] rs1, bit [31:0] rs2);
+  vinsn_t v;
+  v = '0;
+  v.insn = insn;
+  v.rs1 = rs1;
+  v.rs2 = rs2;
+  v.vl = VL_W'(vl);
+  v.vtype.vsew = 3'(sew_log);
+  v.vtype.vlmul = 3'(lmul_log);
+  v.vstart = VSTART_W'(vstart);
+  return v;
+endfunction
+
+function automatic int vlmax(int sew_log, int lmul_log);
+  return (VLENB << lmul_log) >> sew_log;
+endfunction
+
+// PMP changes wait until the queued work is done
+task automatic set_pmp(bit [3:0][7:0] cfg, bit [3:0][31:0] addr, bit user);
+  drain();
+  pmp_cfg   = cfg;
+  pmp_addr  = addr;
+  priv_user = user;
+  for (int entry = 0; entry < 4; entry++) begin
+    model.pmp_cfg[entry]  = cfg[entry];
+    model.pmp_addr[entry] = addr[entry];
+  end
+  model.priv_user = user;
+endtask
+
+// The core's choice between the fast path and serial execution
+function automatic bit needs_serial(vinsn_t v);
+  int mop;
+  int eew;
+  int evl;
+  bit masked;
+  mop = v.insn[27:26];
+  if (mop == 1 || mop == 3) return 1'b1;
+  eew = (v.insn[14:12] == 3'b101) ? 2 : (v.insn[14:12] == 3'b110) ? 4 : 1;
+  evl = v.vl;
+  masked = !v.insn[25];
+  if (mop == 0 && v.insn[24:20] == 5'b01011) begin
+    eew = 1;
+    evl = (v.vl + 7) / 8;
+    masked = 0;
+  end
+  if (mop == 2 && (v.rs2 % eew) != 0) return 1'b1;
+  for (int index = 0; index < evl; index++) begin
+    bit [31:0] addr;
+    addr = (mop == 2) ? v.rs1 + index * v.rs2 : v.rs1 + index * eew;
+    if ((addr % eew) != 0 || model.route(addr) != 0 || !model.pmp_allows(addr, v.insn[5])) begin
+      return 1'b1;
+    end
+  end
+  return priv_user;
+endfunction
+
+// Register groups that do not overlap, the first avoiding v0 when asked
+function automatic void pick_groups(int group, bit avoid_v0, int count, ref int regs[3],
+                                    input int pool_low = 0, input int pool_high = 31);
+  int candidates[$];
+  for (int base = 0; base < 32; base += group) begin
+    if (base >= pool_low && base + group - 1 <= pool_high) candidates.push_back(base);
+  end
+  if (candidates.size() < count + (avoid_v0 ? 1 : 0)) begin
+    candidates.delete();
+    for (int base = 0; base < 32; base += group) candidates.push_back(base);
+  end
+  candidates.shuffle();
+  if (avoid_v0) begin
+    foreach (candidates[position]) begin
+      if (candidates[position] == 0) begin
+        candidates.delete(position);
+        candidates.push_back(0);
+        break;
+      end
+    end
+  end
+  for (int slot = 0; slot < 3; slot++) regs[slot] = candidates[slot%candidates.size()];
+endfunction
+
+int pool_low = 0;
+int pool_high = 31;
+bit allow_vstart = 1'b1;
+bit allow_remote = 1'b0;
+
+// One random instruction of kind `op` (see the list in run_random)
+function automatic void random_op(int op, int sew_log_in = -1, int lmul_log_in = -1,
+                                  int masked_in = -1, int vstart_in = -1);
+  int sew_log;
+  int lmul_log;
+  int vl;
+  int vstart;
+  bit masked;
+  int regs[3];
+  bit [31:0] rs1;
+  bit [31:0] insn;
+  vinsn_t v;
+  int max;
+
+  sew_log  = (sew_log_in >= 0) ? sew_log_in : $urandom_range(2);
+  lmul_log = (lmul_log_in >= 0) ? lmul_log_in : $urandom_range(3);
+  masked   = (masked_in >= 0) ? masked_in[0] : $urandom_range(1);
+  if (op == 30 || op == 31) sew_log = (sew_log > 1) ? $urandom_range(1) : sew_log;
+  if (op inside {[48 : 50], 52}) sew_log = 2;
+  if (op inside {51, 53, 54, 55}) sew_log = 1;
+  max = vlmax(sew_log, lmul_log);
+  vl = ($urandom_range(3) == 0) ? $urandom_range(max) : max;
+  vstart = 0;
+  if (allow_vstart && vl > 0 && $urandom_range(3) == 0) vstart = $urandom_range(vl - 1);
+  if (vstart_in >= 0) vstart = (vl > 0) ? vstart_in % vl : 0;
+  rs1 = $urandom();
+  pick_groups(1 << lmul_log, masked, 3, regs, pool_low, pool_high);
+
+  if (op <= 13) begin
+    bit [5:0] funct6;
+    bit [2:0] funct3;
+    int form;
+    case (op)
+      0: funct6 = 6'b000000;
+      1: funct6 = 6'b000010;
+      2: funct6 = 6'b000011;
+      3: funct6 = 6'b000100;
+      4: funct6 = 6'b000101;
+      5: funct6 = 6'b000110;
+      6: funct6 = 6'b000111;
+      7: funct6 = 6'b001001;
+      8: funct6 = 6'b001010;
+      9: funct6 = 6'b001011;
+      10: funct6 = 6'b100101;
+      11: funct6 = 6'b101000;
+      12: funct6 = 6'b101001;
+      default: funct6 = 6'b010111;
+    endcase
+    form = $urandom_range(2);
+    if (op == 1 || (op >= 3 && op <= 6)) form = $urandom_range(1);
+    if (op == 2) form = 1 + $urandom_range(1);
+    funct3 = (form == 0) ? OPIVV : (form == 1) ? OPIVX : OPIVI;
+    if (op == 13 && !masked) regs[1] = 0;
+    insn = opv(funct6, !masked, regs[1], regs[2], funct3, regs[0]);
+    if (funct3 == OPIVI) insn[19:15] = 5'($urandom());
+    v = make(insn, sew_log, lmul_log, vl, vstart, rs1, 0);
+  end else if (op <= 21) begin
+    bit [5:0] funct6;
+    bit [2:0] funct3;
+    funct6 = 6'b011000 + 6'(op - 14);
+    funct3 = OPIVV;
+    if (op == 20 || op == 21) funct3 = $urandom_range(1) ? OPIVX : OPIVI;
+    else if (op == 16 || op == 17) funct3 = $urandom_range(1) ? OPIVX : OPIVV;
+    else funct3 = ($urandom_range(2) == 0) ? OPIVV : ($urandom_range(1) ? OPIVX : OPIVI);
+    insn = opv(funct6, !masked, regs[1], regs[2], funct3, mask_destination(regs, lmul_log, masked));
+    if (funct3 == OPIVI) insn[19:15] = 5'($urandom());
+    v = make(insn, sew_log, lmul_log, vl, vstart, rs1, 0);
+  end else if (op <= 31) begin
+    bit [5:0] funct6;
+    int vd;
+    int vs1;
+    vd  = $urandom_range(31);
+    vs1 = $urandom_range(31);
+    if (op <= 29) insn = opv(6'(op - 22), !masked, regs[1], vs1, OPMVV, vd);
+    else insn = opv((op == 30) ? 6'b110000 : 6'b110001, !masked, regs[1], vs1, OPIVV, vd);
+    v = make(insn, sew_log, lmul_log, vl, 0, rs1, 0);
+  end else if (op <= 39) begin
+    v = make(
+        opv(
+            6'b011000 + 6'(op - 32),
+            1'b1,
+            $urandom_range(
+                31
+            ),
+            $urandom_range(
+                31
+            ),
+            OPMVV,
+            $urandom_range(
+                31)
+        ),
+        sew_log,
+        lmul_log,
+        vl,
+        vstart,
+        rs1,
+        0
+    );
+  end else if (op <= 43) begin
+    case (op)
+      40:
+      v = make(
+          opv(
+              6'b010000, !masked, $urandom_range(31), 5'b10000, OPMVV, 0
+          ),
+          sew_log,
+          lmul_log,
+          vl,
+          0,
+          rs1,
+          0
+      );
+      41:
+      v = make(
+          opv(
+              6'b010000, !masked, $urandom_range(31), 5'b10001, OPMVV, 0
+          ),
+          sew_log,
+          lmul_log,
+          vl,
+          0,
+          rs1,
+          0
+      );
+      42:
+      v = make(opv(6'b010000, 1'b1, $urandom_range(31), 0, OPMVV, 0), sew_log, lmul_log, vl, 0, rs1,
+               0);
+      default:
+      v = make(opv(6'b010000, 1'b1, 0, 0, OPMVX, $urandom_range(31)), sew_log, lmul_log, vl, 0, rs1,
+               0);
+    endcase
+    v.scalar_result = (op != 43);
+  end else if (op <= 47) begin
+    bit [5:0] funct6;
+    funct6 = (op == 44) ? 6'b100101 : (op == 45) ? 6'b100111 : (op == 46) ? 6'b100100 : 6'b101101;
+    insn = opv(funct6, !masked, regs[1], regs[2], $urandom_range(1) ? OPMVV : OPMVX, regs[0]);
+    v = make(insn, sew_log, lmul_log, vl, vstart, rs1, 0);
+  end else if (op <= 50) begin
+    bit [2:0] funct3;
+    funct3 = (op == 50 || $urandom_range(1)) ? 3'b100 : 3'b000;
+    insn = custom0(6'(op - 48), !masked, regs[1], regs[2], funct3, regs[0]);
+    v = make(insn, 2, lmul_log, vl, vstart, rs1, 0);
+  end else if (op <= 55) begin
+    bit [5:0] funct6;
+    funct6 = 6'b010000 + 6'(op - 51);
+    insn = custom0(funct6, !masked, regs[1], 0, (op == 52 || op == 55) ? 3'b010 : 3'b100, regs[0]);
+    if (op == 51) rs1 = {16'd0, 16'($urandom_range(16'h7FFF))};
+    if (op == 53) rs1 = $urandom_range(1, 32'h00FF_FFFF);
+    v = make(insn, sew_log, lmul_log, vl, vstart, rs1, 0);
+  end else begin
+    random_memory(op, sew_log, lmul_log, vl, vstart, masked, regs);
+    return;
+  end
+  push_insn(v);
+endfunction
+
+// Compare destinations are single registers outside the sources
+function automatic int mask_destination(int regs[3], int lmul_log, bit masked);
+  int group;
+  group = 1 << lmul_log;
+  for (int attempt = 0; attempt < 64; attempt++) begin
+    int candidate;
+    candidate = $urandom_range(31);
+    if (masked && candidate == 0) continue;
+    if (candidate >= regs[1] && candidate < regs[1] + group) continue;
+    if (candidate >= regs[2] && candidate < regs[2] + group) continue;
+    return candidate;
+  end
+  return 31;
+endfunction
+
+function automatic void random_memory(int op, int sew_log, int lmul_log, int vl, int vstart,
+                                      bit masked, int regs[3]);
+  bit store;
+  int eew;
+  int emul_log;
+  int mop;
+  bit [31:0] base;
+  bit [31:0] stride;
+  vinsn_t v;
+  int field;
+  store = $urandom_range(1);
+  eew = 1 << $urandom_range(2);
+  mop = (op == 56) ? 0 : (op == 57) ? 2 : (op == 58) ? 1 : (op == 59) ? 3 : 0;
+  field = 0;
+  stride = 0;
+  if (mop == 0 || mop == 2) begin
+    emul_log = lmul_log + $clog2(eew) - sew_log;
+    if (emul_log > 3) begin
+      eew = 1 << sew_log;
+      emul_log = lmul_log;
+    end
+    if (emul_log < 0) emul_log = 0;
+  end else begin
+    emul_log = lmul_log + $clog2(eew) - sew_log;
+    if (emul_log > 3) begin
+      eew = 1 << sew_log;
+      emul_log = lmul_log;
+    end
+    if (emul_log < 0) emul_log = 0;
+  end
+  if (op == 60) begin
+    masked = 0;
+    field = 5'b01011;
+    eew = 1;
+    emul_log = 0;
+  end
+
+  // Data and index groups must not overlap
+  begin
+    int group;
+    group = 1 << ((emul_log > lmul_log) ? emul_log : lmul_log);
+    pick_groups(group, masked, 3, regs, pool_low, pool_high);
+  end
+
+  base = LOCAL_BASE + 32'h1000 + ($urandom_range(32'h800) & ~32'(eew - 1));
+  if (allow_remote && $urandom_range(3) == 0) begin
+    case ($urandom_range(
+        2
+    ))
+      0: base = REMOTE_BASE + ($urandom_range(32'h400) & ~32'(eew - 1));
+      1: base = L2_WINDOW + ($urandom_range(32'h400) & ~32'(eew - 1));
+      default: base = DRAM_WINDOW + ($urandom_range(32'h400) & ~32'(eew - 1));
+    endcase
+  end
+  if (mop == 2) begin
+    int sew_bytes;
+    sew_bytes = 1 << sew_log;
+    stride = 32'($signed($urandom_range(16)) - 8) * 32'(eew);
+    if ($urandom_range(4) == 0) stride = BANKS * 4;
+    // Elements of one strided store are written in any order, so none may share a byte
+    if (store && stride == 0) stride = eew;
+    base = base + 32'h400;
+  end
+
+  if (mop == 1 || mop == 3) begin
+    // Indices come from a table of distinct offsets loaded first
+    int index_sew_log;
+    int count;
+    bit [31:0] table_base;
+    index_sew_log = $clog2(eew);
+    count = vlmax(sew_log, lmul_log);
+    table_base = LOCAL_BASE + 32'h3000;
+    begin
+      int offsets[$];
+      int limit;
+      int data_bytes;
+      tb_entry index_table;
+      data_bytes = 1 << sew_log;
+      limit = (eew == 1) ? 256 / data_bytes : 1024 / data_bytes;
+      for (int slot = 0; slot < limit; slot++) offsets.push_back(slot * data_bytes);
+      offsets.shuffle();
+      index_table = new_table(table_base, eew);
+      for (int slot = 0; slot < count; slot++) begin
+        bit [31:0] value;
+        value = (store && mop == 3 && $urandom_range(3) == 0) ? 0 : offsets[slot%offsets.size()];
+        index_table.values.push_back(value);
+      end
+    end
+    v = make(memory_insn(0, 0, 1, 0, eew, regs[2]), index_sew_log, emul_log, count, 0, table_base,
+             0);
+    v.serial = needs_serial(v);
+    push_insn(v);
+    field = regs[2];
+    if (store && mop == 1 && count > ((eew == 1) ? 256 >> sew_log : 1024 >> sew_log)) mop = 3;
+    v = make(
+        memory_insn(
+            store, mop, !masked, field, eew, regs[0]
+        ),
+        sew_log,
+        lmul_log,
+        vl,
+        vstart,
+        base,
+        0
+    );
+  end else begin
+    v = make(
+        memory_insn(
+            store, mop, !masked, field, eew, regs[0]
+        ),
+        sew_log,
+        lmul_log,
+        vl,
+        vstart,
+        base,
+        stride
+    );
+  end
+  v.serial = needs_serial(v);
+  if (!v.serial && $urandom_range(9) == 0) v.serial = 1'b1;
+  push_insn(v);
+endfunction
+
+// Every instruction kind at every SEW and LMUL, masked or not, with and without vstart
+function automatic void run_sweep();
+  int count;
+  int first;
+  int last;
+  count = 0;
+  if (!$value$plusargs("from=%d", first)) first = 0;
+  if (!$value$plusargs("to=%d", last)) last = 60;
+  for (int op = first; op <= last; op++) begin
+    for (int sew_log = 0; sew_log < 3; sew_log++) begin
+      for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+        for (int masked = 0; masked < 2; masked++) begin
+          random_op(op, sew_log, lmul_log, masked, (count % 3 == 0) ? $urandom_range(200) + 1 : 0);
+          count++;
+          if (count % 16 == 0) push_check($sformatf("sweep step %0d (op %0d)", count, op));
+        end
+      end
+    end
+  end
+  push_check("sweep");
+endfunction
+
+// Random sequences on few registers, so that every pipe feeds every other
+function automatic void run_random(int length, string name);
+  pool_low  = 8;
+  pool_high = 23;
+  for (int step = 0; step < length; step++) begin
+    random_op($urandom_range(60));
+    if (step % 40 == 39) push_check($sformatf("%s step %0d", name, step));
+  end
+  push_check(name);
+  pool_low  = 0;
+  pool_high = 31;
+endfunction
+
+// Dot products into eight accumulators, back to back
+task automatic run_dot_rate();
+  int count;
+  longint start;
+  longint stop;
+  int issued;
+  count = 64;
+  drain();
+  start  = -1;
+  stop   = 0;
+  issued = 0;
+  for (int step = 0; step < count; step++) begin
+    push_insn(make(
+              custom0(
+                  6'b000000, 1'b1, 8 + (step % 4), 16 + step % 8, 3'b000, 24 + step % 8
+              ),
+              2,
+              0,
+              VLENB / 4,
+              0,
+              0,
+              0
+              ));
+  end
+  while (issued < 2 * count) begin
+    @(posedge clk);
+    if (dut.mul_issue.valid) begin
+      if (start < 0) start = cycle;
+      stop = cycle;
+      issued++;
+    end
+  end
+  push_check("dot products");
+  drain();
+  begin
+    real rate;
+    rate = real'(count * VLENB) / real'(stop - start + 1);
+    $display("dot product rate: %0d instructions in %0d cycles, %.2f INT8 MACs per cycle", count,
+             stop - start + 1, rate);
+    check(stop - start + 1 <= 2 * count + 2, "dot products issue back to back");
+  end
+endtask
+
+// Softmax of one 256-element row of Q7.8 values
+task automatic run_softmax(int kind, output longint cycles);
+  bit [31:0] row;
+  bit [31:0] out;
+  int vlm;
+  int parts;
+  vinsn_t v;
+  row   = LOCAL_BASE + 32'h2000;
+  out   = LOCAL_BASE + 32'h2400;
+  vlm   = vlmax(1, 3);
+  parts = 256 / vlm;
+  drain();
+  for (int element = 0; element < 256; element += 2) begin
+    bit [15:0] low;
+    bit [15:0] high;
+    case (kind)
+      0: begin
+        low  = 16'($signed($urandom_range(4096)) - 2048);
+        high = 16'($signed($urandom_range(4096)) - 2048);
+      end
+      1: begin
+        low  = 16'h0300;
+        high = 16'h0300;
+      end
+      default: begin
+        low  = (element == 100) ? 16'h0400 : 16'hFC00;
+        high = 16'hFC00;
+      end
+    endcase
+    write_word(row + 2 * element, {high, low});
+  end
+  first_request_cycle = -1;
+  last_store_cycle = -1;
+
+  // Zero the sum, load the row, find its maximum
+  push_insn(make(opv(6'b010000, 1'b1, 0, 0, OPMVX, 25), 2, 0, 1, 0, 0, 0));
+  for (int part = 0; part < parts; part++) begin
+    push_insn(make(memory_insn(0, 0, 1, 0, 2, 8 + 8 * part), 1, 3, vlm, 0, row + part * 2 * vlm, 0
+              ));
+  end
+  push_insn(make(opv(6'b000111, 1'b1, 8, 8, OPMVV, 24), 1, 3, vlm, 0, 0, 0));
+  for (int part = 1; part < parts; part++) begin
+    push_insn(make(opv(6'b000111, 1'b1, 8 + 8 * part, 24, OPMVV, 24), 1, 3, vlm, 0, 0, 0));
+  end
+  v = make(opv(6'b010000, 1'b1, 24, 0, OPMVV, 0), 1, 0, 1, 0, 0, 0);
+  v.scalar_result = 1'b1;
+  push_insn(v);
+  drain();
+
+  // Exponentials and their 32-bit sum
+  for (int part = 0; part < parts; part++) begin
+    push_insn(make(
+              custom0(
+                  6'b010000, 1'b1, 8 + 8 * part, 0, 3'b100, 8 + 8 * part
+              ),
+              1,
+              3,
+              vlm,
+              0,
+              last_result,
+              0
+              ));
+  end
+  for (int part = 0; part < parts; part++) begin
+    push_insn(make(opv(6'b110000, 1'b1, 8 + 8 * part, 25, OPIVV, 25), 1, 3, vlm, 0, 0, 0));
+  end
+  v = make(opv(6'b010000, 1'b1, 25, 0, OPMVV, 0), 2, 0, 1, 0, 0, 0);
+  v.scalar_result = 1'b1;
+  push_insn(v);
+  drain();
+
+  // Normalize and store
+  for (int part = 0; part < parts; part++) begin
+    push_insn(make(
+              custom0(
+                  6'b010001, 1'b1, 8 + 8 * part, 0, 3'b100, 8 + 8 * part
+              ),
+              1,
+              3,
+              vlm,
+              0,
+              last_result,
+              0
+              ));
+  end
+  for (int part = 0; part < parts; part++) begin
+    push_insn(make(memory_insn(1, 0, 1, 0, 2, 8 + 8 * part), 1, 3, vlm, 0, out + part * 2 * vlm, 0
+              ));
+  end
+  push_check($sformatf("softmax row %0d", kind));
+  drain();
+  cycles = last_store_cycle - first_request_cycle + 1;
+endtask
+
+// Directed memory ordering and contention cases
+function automatic void run_ordering();
+  for (int round = 0; round < 8; round++) begin
+    bit [31:0] base;
+    base = LOCAL_BASE + 32'h1800 + 4 * $urandom_range(16);
+    // Store, then an overlapping load shifted by one word
+    push_insn(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, vlmax(2, 1), 0, base, 0));
+    push_insn(make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, vlmax(2, 1), 0, base + 4, 0));
+    // Load, then an overlapping store
+    push_insn(make(memory_insn(0, 0, 1, 0, 4, 18), 2, 1, vlmax(2, 1), 0, base + 8, 0));
+    push_insn(make(memory_insn(1, 0, 1, 0, 4, 10), 2, 1, vlmax(2, 1), 0, base + 4, 0));
+    // A strided access that hits one bank from every lane
+    push_insn(make(memory_insn(0, 2, 1, 0, 4, 20), 2, 0, vlmax(2, 0), 0, base, BANKS * 4));
+    push_insn(make(memory_insn(1, 2, 1, 0, 4, 12), 2, 0, vlmax(2, 0), 0, base + 4, BANKS * 4));
+  end
+  push_check("ordering");
+endfunction
+
+function automatic vinsn_t serial(vinsn_t v);
+  v.serial = 1'b1;
+  return v;
+endfunction
+
+// Serialized accesses that fault part-way
+task automatic run_faults();
+  bit [3:0][ 7:0] cfg;
+  bit [3:0][31:0] addr;
+  allow_remote = 1'b1;
+  // Misaligned middle element of a strided load
+  push_insn(serial(make(memory_insn(0, 2, 1, 0, 4, 8), 2, 0, 6, 0, LOCAL_BASE + 32'h1000, 6)));
+  // Stride that wraps past the address map
+  push_insn(serial(make(memory_insn(1, 2, 1, 0, 4, 8), 2, 0, 4, 0, 32'h8000_0000, 32'h8000_0000)));
+  // Remote load and store running into the error window
+  push_insn(serial(make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, vlmax(2, 1), 0, ERROR_BASE - 16, 0)));
+  push_insn(serial(make(memory_insn(1, 0, 1, 0, 4, 16), 2, 1, vlmax(2, 1), 0, ERROR_BASE - 12, 0)));
+  // Unmapped address
+  push_insn(serial(make(memory_insn(0, 0, 1, 0, 1, 16), 0, 0, vlmax(0, 0), 0, 32'h2000_0000, 0)));
+  push_check("faults");
+
+  // User mode with one readable region
+  cfg = '0;
+  addr = '0;
+  addr[0] = (LOCAL_BASE + 32'h1000) >> 2;
+  cfg[0] = 8'h08;
+  addr[1] = (LOCAL_BASE + 32'h1100) >> 2;
+  cfg[1] = 8'h09;
+  set_pmp(cfg, addr, 1'b1);
+  push_insn(serial(
+            make(memory_insn(0, 0, 1, 0, 4, 16), 2, 3, vlmax(2, 3), 0, LOCAL_BASE + 32'h10C0, 0)));
+  push_insn(serial(
+            make(memory_insn(1, 0, 1, 0, 4, 16), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1000, 0)));
+  push_check("PMP faults");
+  set_pmp('0, '0, 1'b0);
+
+  // Remote traffic with errors mixed into random sequences
+  run_random(200, "remote random");
+  drain();
+  allow_remote = 1'b0;
+endtask
+
+// Reset in the middle of traffic, then a load in the first cycle after it
+task automatic run_reset();
+  drain();
+  for (int step = 0; step < 24; step++) random_op($urandom_range(60));
+  push_reset(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1000, 0));
+  run_random(60, "after reset");
+  drain();
+endtask
+
+task automatic run_all();
+  longint cycles;
+  int only;
+  if ($value$plusargs("op=%d", only)) begin
+    for (int sew_log = 0; sew_log < 3; sew_log++) begin
+      for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+        for (int masked = 0; masked < 2; masked++) begin
+          random_op(only, sew_log, lmul_log, masked, $test$plusargs("vstart") ? $urandom_range(200
+                    ) + 1 : 0);
+          if (!$test$plusargs("batch") || (lmul_log == 3 && masked == 1)) begin
+            push_check($sformatf(
+                       "op %0d sew %0d lmul %0d masked %0d", only, sew_log, lmul_log, masked));
+          end
+        end
+      end
+    end
+    drain();
+    return;
+  end
+  run_sweep();
+  if ($test$plusargs("sweep")) begin
+    drain();
+    return;
+  end
+  run_ordering();
+  drain();
+  stall_percent = 60;
+  run_ordering();
+  drain();
+  stall_percent = 20;
+  run_random(400, "random");
+  drain();
+  stall_percent = 50;
+  run_random(200, "random with contention");
+  drain();
+  stall_percent = 20;
+  run_faults();
+  run_dot_rate();
+  stall_percent = 0;
+  ni_stall_percent = 0;
+  pending_percent = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    run_softmax(kind, cycles);
+    $display("softmax row %0d: %0d cycles from first load to last store", kind, cycles);
+    if (LANES == 4) check(cycles <= 256, $sformatf("softmax within 256 cycles (%0d)", cycles));
+  end
+  stall_percent = 20;
+  ni_stall_percent = 30;
+  pending_percent = 10;
+  run_reset();
+endtask

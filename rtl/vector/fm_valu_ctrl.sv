@@ -1,0 +1,295 @@
+// ALU pipe control with the mask unit and the reduction launch
+//
+// Element-wise operations go straight through the group sequencer. Compares
+// hand their per-element bits to the mask unit here, which packs them into
+// the one destination word they belong to and writes it in the third cycle.
+// Reductions accumulate in the lanes and are launched into the tree after
+// their last group; vmv.x.s, vcpop.m and vfirst.m return a scalar.
+module fm_valu_ctrl
+  import fm_pkg::*;
+  import fm_vector_pkg::*;
+#(
+    parameter int LANES = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic i_uop_valid,
+    input  uop_t i_uop,
+    output logic o_uop_ready,
+
+    input logic [LANES-1:0][LANE_VREG_WORDS-1:0][31:0] i_v0,
+
+    output sb_query_t        o_query,
+    input  logic             i_hazard,
+    output sb_read_update_t  o_read_update,
+    output sb_event_t        o_mask_read,
+    output sb_write_update_t o_write_update,
+    output sb_event_t        o_done,
+    output vdone_t           o_done_info,
+    output sb_event_t        o_reduce_done,
+
+    output pipe_issue_t                  o_issue,
+    output logic        [LANES-1:0][3:0] o_active,
+    output logic        [LANES-1:0][3:0] o_mask_bits,
+
+    // Lane results in the execute cycle
+    input logic [LANES-1:0][31:0] i_lane_a,
+    input logic [LANES-1:0][31:0] i_lane_b,
+    input logic [LANES-1:0][3:0] i_lane_compare,
+    input logic [LANES-1:0][3:0][31:0] i_red_acc,
+
+    output vrf_write_t [LANES-1:0] o_write,
+    output logic                   o_write_mask,
+    output vrf_write_t             o_scalar_write
+);
+
+  pipe_stage_t [ALU_WRITE_DELAY-1:0] stages;
+  pipe_stage_t execute;
+  pipe_stage_t writeback;
+  vrf_write_t [LANES-1:0] group_write;
+  sb_event_t pipe_done;
+
+  fm_vpipe #(
+      .LANES      (LANES),
+      .KIND       (PIPE_ALU),
+      .WRITE_DELAY(ALU_WRITE_DELAY)
+  ) u_pipe (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_uop_valid   (i_uop_valid),
+      .i_uop         (i_uop),
+      .o_uop_ready   (o_uop_ready),
+      .i_v0          (i_v0),
+      .o_query       (o_query),
+      .i_hazard      (i_hazard),
+      .o_read_update (o_read_update),
+      .o_mask_read   (o_mask_read),
+      .o_write_update(o_write_update),
+      .o_done        (pipe_done),
+      .o_issue       (o_issue),
+      .o_active      (o_active),
+      .o_mask_bits   (o_mask_bits),
+      .o_stages      (stages),
+      .o_write       (group_write)
+  );
+
+  assign execute   = stages[0];
+  assign writeback = stages[1];
+
+  // Mask unit: pack compare bits of one group into their destination word
+  logic mask_write_r;
+  logic [$clog2(LANES+1)-1:0] mask_lane_r;
+  logic [VADDR_W-1:0] mask_addr_r;
+  logic [31:0] mask_data_r;
+  logic [31:0] mask_bits_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_write_r <= 1'b0;
+    end else begin
+      mask_write_r <= execute.valid && (execute.dest_kind == DEST_MASK);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (execute.valid && execute.dest_kind == DEST_MASK) begin
+      logic [15:0] values;
+      logic [15:0] enables;
+      int per_word;
+      logic [9:0] first_element;
+      logic [4:0] offset;
+      logic [4:0] word;
+      per_word = (execute.ew == EW_8) ? 4 : (execute.ew == EW_16) ? 2 : 1;
+      values   = '0;
+      enables  = '0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          if (slot < per_word) begin
+            values[lane*per_word+slot]  = i_lane_compare[lane][slot];
+            enables[lane*per_word+slot] = execute.bits[lane][32/per_word*slot];
+          end
+        end
+      end
+      first_element = 10'(execute.group) * 10'(LANES * per_word);
+      offset = first_element[4:0];
+      word = first_element[9:5];
+      mask_lane_r <= ($clog2(LANES + 1))'(word % 5'(LANES));
+      mask_addr_r <= VADDR_W'({execute.vd, 1'b0}) + VADDR_W'(word / 5'(LANES));
+      mask_data_r <= 32'(values) << offset;
+      mask_bits_r <= 32'(enables) << offset;
+    end
+  end
+
+  always_comb begin
+    o_write = group_write;
+    o_write_mask = mask_write_r;
+    if (mask_write_r) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        o_write[lane].addr = mask_addr_r;
+        o_write[lane].data = mask_data_r;
+        o_write[lane].bits = (mask_lane_r == ($clog2(LANES + 1))'(lane)) ? mask_bits_r : '0;
+      end
+    end
+  end
+
+  // Scalar results: vmv.x.s, vcpop.m, vfirst.m
+  logic [31:0] move_r;
+  logic [LANES-1:0][31:0] count_words_r;
+  logic [8:0] count_r;
+  logic first_found_r;
+  logic [8:0] first_index_r;
+  logic [8:0] count_total;
+  logic first_found;
+  logic [8:0] first_index;
+  logic [31:0] scalar_result;
+
+  always_ff @(posedge i_clk) begin
+    if (execute.valid && execute.dest_kind == DEST_SCALAR) begin
+      unique case (execute.ew)
+        EW_8: move_r <= {{24{i_lane_a[0][7]}}, i_lane_a[0][7:0]};
+        EW_16: move_r <= {{16{i_lane_a[0][15]}}, i_lane_a[0][15:0]};
+        default: move_r <= i_lane_a[0];
+      endcase
+      for (int lane = 0; lane < LANES; lane++) begin
+        count_words_r[lane] <= i_lane_a[lane] & execute.bits[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [8:0] group_count;
+    logic group_found;
+    logic [8:0] group_first;
+    group_count = '0;
+    group_found = 1'b0;
+    group_first = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      group_count += 9'($countones(count_words_r[lane]));
+      for (int bit_index = 31; bit_index >= 0; bit_index--) begin
+        if (count_words_r[lane][bit_index]) begin
+          group_found = 1'b1;
+          group_first = 9'(writeback.group) * 9'(32 * LANES) + 9'(32 * lane + bit_index);
+        end
+      end
+    end
+    if (!writeback.valid) begin
+      group_count = '0;
+      group_found = 1'b0;
+    end
+    count_total = (writeback.first ? '0 : count_r) + group_count;
+    first_found = (!writeback.first && first_found_r) || group_found;
+    first_index = (!writeback.first && first_found_r) ? first_index_r : group_first;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if ((writeback.valid || writeback.marker) && writeback.dest_kind == DEST_SCALAR) begin
+      count_r <= count_total;
+      first_found_r <= first_found;
+      first_index_r <= first_index;
+    end
+  end
+
+  always_comb begin
+    unique case (alu_op_e'(writeback.op))
+      ALU_CPOP:  scalar_result = 32'(count_total);
+      ALU_FIRST: scalar_result = first_found ? 32'(first_index) : '1;
+      default:   scalar_result = move_r;
+    endcase
+  end
+
+  // Reductions
+  logic [31:0] red_scalar_r;
+  logic launch;
+  logic tree_valid;
+  logic [31:0] tree_result;
+  ew_e tree_ew;
+  logic [SB_ID_W-1:0] tree_id;
+  logic [4:0] tree_vd;
+  alu_op_e writeback_op;
+  logic widening;
+  ew_e out_ew;
+
+  always_ff @(posedge i_clk) begin
+    if (execute.valid && execute.first && execute.dest_kind == DEST_REDUCE) begin
+      red_scalar_r <= i_lane_b[0];
+    end
+  end
+
+  assign writeback_op = alu_op_e'(writeback.op);
+  assign widening = writeback_op inside {ALU_WREDSUM, ALU_WREDSUMU};
+  assign out_ew = widening ? ew_e'(writeback.ew + 1'b1) : writeback.ew;
+  assign launch = writeback.valid && writeback.last && (writeback.dest_kind == DEST_REDUCE);
+
+  fm_vreduce #(
+      .LANES(LANES)
+  ) u_tree (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (launch),
+      .i_op    (red_op_of(writeback_op)),
+      .i_out_ew(out_ew),
+      .i_signed(writeback_op inside {ALU_REDMAX, ALU_REDMIN}),
+      .i_acc   (i_red_acc),
+      .i_scalar(red_scalar_r),
+      .i_id    (writeback.id),
+      .i_vd    (writeback.vd),
+      .o_valid (tree_valid),
+      .o_result(tree_result),
+      .o_out_ew(tree_ew),
+      .o_id    (tree_id),
+      .o_vd    (tree_vd)
+  );
+
+  always_comb begin
+    o_scalar_write = '0;
+    o_scalar_write.addr = {tree_vd, 1'b0};
+    o_scalar_write.data = tree_result;
+    if (tree_valid) begin
+      unique case (tree_ew)
+        EW_8: o_scalar_write.bits = 32'h0000_00FF;
+        EW_16: o_scalar_write.bits = 32'h0000_FFFF;
+        default: o_scalar_write.bits = 32'hFFFF_FFFF;
+      endcase
+    end
+  end
+
+  // Completions: element-wise from the sequencer, scalar results here, reductions from the tree
+  always_comb begin
+    o_done = pipe_done;
+    o_done_info = '0;
+    if ((writeback.valid || writeback.marker) && writeback.last) begin
+      if (writeback.dest_kind == DEST_SCALAR) begin
+        o_done.valid = 1'b1;
+        o_done.id = writeback.id;
+        o_done_info.result = scalar_result;
+      end else if (writeback.dest_kind == DEST_REDUCE && writeback.marker) begin
+        o_done.valid = 1'b1;
+        o_done.id = writeback.id;
+      end
+    end
+    o_reduce_done.valid = tree_valid;
+    o_reduce_done.id = tree_id;
+  end
+
+  // Lanes other than 0 only matter for their A operand
+  logic unused_lanes;
+  assign unused_lanes = ^{i_lane_b[LANES-1:1], execute.marker, execute.last, execute.group_done,
+                          execute.id, execute.op, execute.waddr, writeback.group_done,
+                          writeback.waddr, writeback.bits};
+
+`ifndef SYNTHESIS
+  // Compare bits of one group land in exactly one lane
+  property p_mask_write_one_lane;
+    @(posedge i_clk) disable iff (!i_rst_n) mask_write_r |-> int'(mask_lane_r) < LANES;
+  endproperty
+  assert property (p_mask_write_one_lane);
+
+  // The tree result always has a reduction waiting for it
+  property p_tree_result_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) tree_valid |-> o_scalar_write.bits != '0;
+  endproperty
+  assert property (p_tree_result_expected);
+`endif
+
+endmodule

@@ -1,0 +1,304 @@
+// Micro-op and scoreboard types of the vector unit
+package fm_vector_pkg;
+  import fm_pkg::*;
+
+  // Register file slice of one lane, addressed in 32-bit words
+  localparam int VRF_WORDS = NUM_VREGS * LANE_VREG_WORDS;
+  localparam int VADDR_W = $clog2(VRF_WORDS);
+  localparam int VFRONT_W = VADDR_W + 1;
+
+  // Element groups of one register group (LMUL 8, two per register)
+  localparam int MAX_GROUPS = 8 * LANE_VREG_WORDS;
+  localparam int GROUP_W = $clog2(MAX_GROUPS + 1);
+
+  localparam int SB_ENTRIES = 8;
+  localparam int SB_ID_W = $clog2(SB_ENTRIES);
+
+  // Cycles from group issue to the register-file write of that group
+  localparam int ALU_WRITE_DELAY = 2;
+  localparam int MUL_STAGES = 7;
+  localparam int MUL_WRITE_DELAY = MUL_STAGES;
+  localparam int NLU_WRITE_DELAY = NLU_LATENCY + 1;
+
+  // Trap causes reported on o_vdone
+  localparam logic [3:0] CAUSE_LOAD_MISALIGNED = 4'd4;
+  localparam logic [3:0] CAUSE_LOAD_FAULT = 4'd5;
+  localparam logic [3:0] CAUSE_STORE_MISALIGNED = 4'd6;
+  localparam logic [3:0] CAUSE_STORE_FAULT = 4'd7;
+
+  typedef enum logic [1:0] {
+    PIPE_ALU,
+    PIPE_MUL,
+    PIPE_NLU,
+    PIPE_LSU
+  } pipe_e;
+
+  typedef enum logic [5:0] {
+    ALU_ADD,
+    ALU_SUB,
+    ALU_RSUB,
+    ALU_AND,
+    ALU_OR,
+    ALU_XOR,
+    ALU_SLL,
+    ALU_SRL,
+    ALU_SRA,
+    ALU_MINU,
+    ALU_MIN,
+    ALU_MAXU,
+    ALU_MAX,
+    ALU_MERGE,
+    ALU_MOVE,
+    ALU_MSEQ,
+    ALU_MSNE,
+    ALU_MSLTU,
+    ALU_MSLT,
+    ALU_MSLEU,
+    ALU_MSLE,
+    ALU_MSGTU,
+    ALU_MSGT,
+    ALU_MAND,
+    ALU_MNAND,
+    ALU_MANDN,
+    ALU_MXOR,
+    ALU_MOR,
+    ALU_MNOR,
+    ALU_MORN,
+    ALU_MXNOR,
+    ALU_REDSUM,
+    ALU_REDMAXU,
+    ALU_REDMAX,
+    ALU_REDMINU,
+    ALU_REDMIN,
+    ALU_REDAND,
+    ALU_REDOR,
+    ALU_REDXOR,
+    ALU_WREDSUMU,
+    ALU_WREDSUM,
+    ALU_CPOP,
+    ALU_FIRST,
+    ALU_MVXS
+  } alu_op_e;
+
+  typedef enum logic [2:0] {
+    MUL_MUL,
+    MUL_MULH,
+    MUL_MULHU,
+    MUL_MACC,
+    MUL_DOT,
+    MUL_DOTU,
+    MUL_REQUANT
+  } mul_op_e;
+
+  typedef enum logic [2:0] {
+    MEM_UNIT,
+    MEM_STRIDED,
+    MEM_INDEXED,
+    MEM_ORDERED,
+    MEM_MASK
+  } mem_kind_e;
+
+  // How a pipe walks the destination
+  typedef enum logic [2:0] {
+    DEST_GROUPS,
+    DEST_MASK,
+    DEST_REDUCE,
+    DEST_SCALAR,
+    DEST_NONE
+  } dest_kind_e;
+
+  // Element width code: 0 for mask bits, otherwise a sew_e plus one
+  typedef enum logic [1:0] {
+    EW_BIT = 2'd0,
+    EW_8   = 2'd1,
+    EW_16  = 2'd2,
+    EW_32  = 2'd3
+  } ew_e;
+
+  typedef struct packed {
+    pipe_e               pipe;
+    logic [5:0]          op;
+    ew_e                 ew;
+    sew_e                index_sew;
+    mem_kind_e           mem_kind;
+    logic                store;
+    logic                masked;
+    logic                vs1_vector;
+    logic                vs2_used;
+    logic                vd_read;
+    dest_kind_e          dest_kind;
+    logic [4:0]          vd;
+    logic [4:0]          vs1;
+    logic [4:0]          vs2;
+    logic [3:0]          data_regs;
+    logic [3:0]          index_regs;
+    logic [31:0]         scalar;
+    logic [31:0]         stride;
+    logic [VL_W-1:0]     vl;
+    logic [VSTART_W-1:0] vstart;
+    logic [GROUP_W-1:0]  group_first;
+    logic [GROUP_W-1:0]  group_end;
+    logic                serial;
+    logic                scalar_result;
+    logic [SB_ID_W-1:0]  id;
+  } uop_t;
+
+  // Word ranges [lo, hi) in a lane slice, empty when lo equals hi
+  typedef struct packed {
+    logic [VFRONT_W-1:0] lo;
+    logic [VFRONT_W-1:0] hi;
+  } vrange_t;
+
+  // Scoreboard query of one pipe for the group it is about to issue
+  typedef struct packed {
+    logic               valid;
+    logic [SB_ID_W-1:0] id;
+    vrange_t [2:0]      reads;
+    vrange_t            write;
+  } sb_query_t;
+
+  // Frontier moves reported by a pipe
+  typedef struct packed {
+    logic                valid;
+    logic [SB_ID_W-1:0]  id;
+    logic [VFRONT_W-1:0] front_a;
+    logic [VFRONT_W-1:0] front_b;
+  } sb_read_update_t;
+
+  typedef struct packed {
+    logic                valid;
+    logic [SB_ID_W-1:0]  id;
+    logic [VFRONT_W-1:0] front;
+  } sb_write_update_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic [SB_ID_W-1:0] id;
+  } sb_event_t;
+
+  // Completion with a scalar result or a fault
+  typedef struct packed {
+    logic               valid;
+    logic [SB_ID_W-1:0] id;
+    vdone_t             done;
+  } vdone_event_t;
+
+  function automatic vrange_t word_range(logic [4:0] vreg, logic [GROUP_W-1:0] first,
+                                         logic [GROUP_W-1:0] count);
+    vrange_t range;
+    range.lo = VFRONT_W'({vreg, 1'b0}) + VFRONT_W'(first);
+    range.hi = range.lo + VFRONT_W'(count);
+    return range;
+  endfunction
+
+  localparam vrange_t EMPTY_RANGE = '0;
+
+  // Lane control of a pipe in its issue cycle, shared by all lanes
+  typedef struct packed {
+    logic               valid;
+    logic [5:0]         op;
+    ew_e                ew;
+    logic [VADDR_W-1:0] raddr_a;
+    logic [VADDR_W-1:0] raddr_b;
+    logic [VADDR_W-1:0] raddr_c;
+    logic               vs1_vector;
+    logic [31:0]        scalar;
+    logic               first;
+    logic               step;
+  } pipe_issue_t;
+
+  // One issued group on its way to the register-file write
+  typedef struct packed {
+    logic                       valid;
+    logic                       marker;
+    logic                       first;
+    logic                       last;
+    logic                       group_done;
+    logic [SB_ID_W-1:0]         id;
+    dest_kind_e                 dest_kind;
+    logic [5:0]                 op;
+    ew_e                        ew;
+    logic [4:0]                 vd;
+    logic [GROUP_W-1:0]         group;
+    logic [VADDR_W-1:0]         waddr;
+    logic [MAX_LANES-1:0][31:0] bits;
+  } pipe_stage_t;
+
+  // Register-file write of one lane, with a bit enable
+  typedef struct packed {
+    logic [31:0]        bits;
+    logic [VADDR_W-1:0] addr;
+    logic [31:0]        data;
+  } vrf_write_t;
+
+  // Reduction operator of the accumulators and the tree
+  typedef enum logic [2:0] {
+    RED_SUM,
+    RED_MAXU,
+    RED_MAX,
+    RED_MINU,
+    RED_MIN,
+    RED_AND,
+    RED_OR,
+    RED_XOR
+  } red_op_e;
+
+  function automatic red_op_e red_op_of(alu_op_e op);
+    unique case (op)
+      ALU_REDMAXU: return RED_MAXU;
+      ALU_REDMAX: return RED_MAX;
+      ALU_REDMINU: return RED_MINU;
+      ALU_REDMIN: return RED_MIN;
+      ALU_REDAND: return RED_AND;
+      ALU_REDOR: return RED_OR;
+      ALU_REDXOR: return RED_XOR;
+      default: return RED_SUM;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] red_identity(red_op_e op);
+    unique case (op)
+      RED_MAX: return 32'h8000_0000;
+      RED_MIN: return 32'h7FFF_FFFF;
+      RED_MINU, RED_AND: return 32'hFFFF_FFFF;
+      default: return 32'h0000_0000;
+    endcase
+  endfunction
+
+  // Operands are already extended to 32 bits
+  function automatic logic [31:0] red_combine(red_op_e op, logic [31:0] x, logic [31:0] y);
+    unique case (op)
+      RED_MAXU: return (x > y) ? x : y;
+      RED_MAX:  return ($signed(x) > $signed(y)) ? x : y;
+      RED_MINU: return (x < y) ? x : y;
+      RED_MIN:  return ($signed(x) < $signed(y)) ? x : y;
+      RED_AND:  return x & y;
+      RED_OR:   return x | y;
+      RED_XOR:  return x ^ y;
+      default:  return x + y;
+    endcase
+  endfunction
+
+  // Extend an element of width ew for a reduction
+  function automatic logic [31:0] red_extend(logic [31:0] value, ew_e ew, logic is_signed);
+    unique case (ew)
+      EW_8: return {{24{is_signed & value[7]}}, value[7:0]};
+      EW_16: return {{16{is_signed & value[15]}}, value[15:0]};
+      default: return value;
+    endcase
+  endfunction
+
+  // Replicate the low element of a scalar over a word
+  function automatic logic [31:0] replicate(logic [31:0] value, ew_e ew);
+    unique case (ew)
+      EW_8: return {4{value[7:0]}};
+      EW_16: return {2{value[15:0]}};
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] expand_bytes(logic [3:0] bytes);
+    return {{8{bytes[3]}}, {8{bytes[2]}}, {8{bytes[1]}}, {8{bytes[0]}}};
+  endfunction
+
+endpackage

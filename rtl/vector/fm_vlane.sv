@@ -1,0 +1,342 @@
+// Vector lane: register-file slice, ALU, multiply pipe and non-linear unit
+//
+// The slice holds 64 bits of each of the 32 vector registers as 64 words in
+// flops. Every pipe has its own read ports and its own write port, so a dot
+// product at full rate, a load and a store never wait for each other. The
+// pipes' controllers sit in the sequencer and drive every lane alike, and the
+// lane only adds its own element enables.
+module fm_vlane
+  import fm_pkg::*;
+  import fm_vector_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ALU pipe: read in the issue cycle, execute, write in the third cycle
+    input pipe_issue_t       i_alu,
+    input logic        [3:0] i_alu_active,
+    input logic        [3:0] i_alu_mask,
+    input vrf_write_t        i_alu_write,
+    input logic              i_alu_write_mask,
+
+    output logic [31:0]       o_alu_a,
+    output logic [31:0]       o_alu_b,
+    output logic [ 3:0]       o_alu_compare,
+    output logic [ 3:0][31:0] o_red_acc,
+
+    // Multiply pipe, written MUL_WRITE_DELAY cycles after issue
+    input pipe_issue_t i_mul,
+    input vrf_write_t  i_mul_write,
+
+    // Non-linear unit, written NLU_WRITE_DELAY cycles after issue
+    input pipe_issue_t i_nlu,
+    input vrf_write_t  i_nlu_write,
+
+    // Load-store unit
+    input  logic       [VADDR_W-1:0] i_lsu_raddr_data,
+    output logic       [       31:0] o_lsu_data,
+    input  logic       [VADDR_W-1:0] i_lsu_raddr_index,
+    output logic       [       31:0] o_lsu_index,
+    input  vrf_write_t               i_lsu_write,
+
+    // Reduction results and vmv.s.x
+    input vrf_write_t i_scalar_write,
+
+    output logic [LANE_VREG_WORDS-1:0][31:0] o_v0
+);
+
+  localparam int PORTS = 5;
+
+  logic [31:0] vrf_r[VRF_WORDS];
+  vrf_write_t [PORTS-1:0] writes;
+
+  // ALU pipe registers
+  logic alu_valid_r;
+  alu_op_e alu_op_r;
+  ew_e alu_ew_r;
+  logic alu_first_r;
+  logic [31:0] alu_a_r;
+  logic [31:0] alu_b_r;
+  logic [3:0] alu_active_r;
+  logic [3:0] alu_mask_r;
+  logic [31:0] alu_result_r;
+  logic [31:0] alu_result;
+  logic [3:0][31:0] red_acc_r;
+
+  // Multiply pipe operand registers
+  logic mul_valid_r;
+  mul_op_e mul_op_r;
+  ew_e mul_ew_r;
+  logic [31:0] mul_a_r;
+  logic [31:0] mul_b_r;
+  logic [31:0] mul_c_r;
+  logic mul_result_valid;
+  logic [31:0] mul_result;
+
+  // Non-linear unit operand registers
+  logic nlu_valid_r;
+  nlu_op_e nlu_op_r;
+  logic [31:0] nlu_operand_r;
+  logic [31:0] nlu_scalar_r;
+  logic [7:0] nlu_tag_r;
+  logic [31:0] nlu_result;
+  logic nlu_result_valid;
+  logic [7:0] nlu_result_tag;
+
+  // Register file
+  always_comb begin
+    writes[0] = i_alu_write;
+    if (!i_alu_write_mask) writes[0].data = alu_result_r;
+    writes[1] = i_mul_write;
+    writes[1].data = mul_result;
+    writes[2] = i_nlu_write;
+    writes[2].data = nlu_result;
+    writes[3] = i_lsu_write;
+    writes[4] = i_scalar_write;
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int port = 0; port < PORTS; port++) begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        if (writes[port].bits[bit_index]) begin
+          vrf_r[writes[port].addr][bit_index] <= writes[port].data[bit_index];
+        end
+      end
+    end
+  end
+
+  for (genvar word = 0; word < LANE_VREG_WORDS; word++) begin : g_v0
+    assign o_v0[word] = vrf_r[word];
+  end
+
+  assign o_lsu_data  = vrf_r[i_lsu_raddr_data];
+  assign o_lsu_index = vrf_r[i_lsu_raddr_index];
+
+  // ALU operands, held while the pipe is idle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alu_valid_r <= 1'b0;
+    end else begin
+      alu_valid_r <= i_alu.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alu.valid) begin
+      alu_op_r <= alu_op_e'(i_alu.op);
+      alu_ew_r <= i_alu.ew;
+      alu_first_r <= i_alu.first;
+      alu_a_r <= vrf_r[i_alu.raddr_a];
+      alu_b_r <= i_alu.vs1_vector ? vrf_r[i_alu.raddr_b] : replicate(i_alu.scalar, i_alu.ew);
+      alu_active_r <= i_alu_active;
+      alu_mask_r <= i_alu_mask;
+    end
+  end
+
+  assign o_alu_a = alu_a_r;
+  assign o_alu_b = alu_b_r;
+
+  // SIMD ALU: four byte slices, two halfword slices, one word slice
+  logic [3:0][7:0] result_8;
+  logic [1:0][15:0] result_16;
+  logic [31:0] result_32;
+  logic [3:0] compare_8;
+  logic [1:0] compare_16;
+  logic compare_32;
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_alu_8
+    fm_valu_element #(
+        .W(8)
+    ) u_element (
+        .i_op     (alu_op_r),
+        .i_a      (alu_a_r[8*slot+:8]),
+        .i_b      (alu_b_r[8*slot+:8]),
+        .i_merge_b(alu_mask_r[slot]),
+        .o_result (result_8[slot]),
+        .o_compare(compare_8[slot])
+    );
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_alu_16
+    fm_valu_element #(
+        .W(16)
+    ) u_element (
+        .i_op     (alu_op_r),
+        .i_a      (alu_a_r[16*slot+:16]),
+        .i_b      (alu_b_r[16*slot+:16]),
+        .i_merge_b(alu_mask_r[2*slot]),
+        .o_result (result_16[slot]),
+        .o_compare(compare_16[slot])
+    );
+  end
+
+  fm_valu_element #(
+      .W(32)
+  ) u_element_32 (
+      .i_op     (alu_op_r),
+      .i_a      (alu_a_r),
+      .i_b      (alu_b_r),
+      .i_merge_b(alu_mask_r[0]),
+      .o_result (result_32),
+      .o_compare(compare_32)
+  );
+
+  always_comb begin
+    unique case (alu_ew_r)
+      EW_8: begin
+        alu_result = result_8;
+        o_alu_compare = compare_8;
+      end
+      EW_16: begin
+        alu_result = result_16;
+        o_alu_compare = {2'b00, compare_16};
+      end
+      default: begin
+        alu_result = result_32;
+        o_alu_compare = {3'b000, compare_32};
+      end
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alu_valid_r) alu_result_r <= alu_result;
+  end
+
+  // Reduction accumulators, one per element slot, 32 bits wide
+  always_ff @(posedge i_clk) begin
+    if (alu_valid_r && alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM]}) begin
+      red_op_e red_op;
+      logic is_signed;
+      red_op = red_op_of(alu_op_r);
+      is_signed = alu_op_r inside {ALU_REDMAX, ALU_REDMIN, ALU_WREDSUM};
+      for (int slot = 0; slot < 4; slot++) begin
+        logic [31:0] previous;
+        logic [31:0] element;
+        logic slot_active;
+        previous = alu_first_r ? red_identity(red_op) : red_acc_r[slot];
+        unique case (alu_ew_r)
+          EW_8: begin
+            element = red_extend({24'd0, alu_a_r[8*slot+:8]}, EW_8, is_signed);
+            slot_active = alu_active_r[slot];
+          end
+          EW_16: begin
+            element = red_extend({16'd0, alu_a_r[16*(slot%2)+:16]}, EW_16, is_signed);
+            slot_active = (slot < 2) && alu_active_r[2*slot];
+          end
+          default: begin
+            element = alu_a_r;
+            slot_active = (slot == 0) && alu_active_r[0];
+          end
+        endcase
+        red_acc_r[slot] <= slot_active ? red_combine(red_op, previous, element) : previous;
+      end
+    end
+  end
+
+  assign o_red_acc = red_acc_r;
+
+  // Multiply pipe
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_valid_r <= 1'b0;
+    end else begin
+      mul_valid_r <= i_mul.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_mul.valid) begin
+      mul_op_r <= mul_op_e'(i_mul.op[2:0]);
+      mul_ew_r <= i_mul.ew;
+      mul_a_r  <= vrf_r[i_mul.raddr_a];
+      mul_b_r  <= i_mul.vs1_vector ? vrf_r[i_mul.raddr_b] : replicate(i_mul.scalar, i_mul.ew);
+      mul_c_r  <= vrf_r[i_mul.raddr_c];
+    end
+  end
+
+  fm_vmul u_mul (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (mul_valid_r),
+      .i_op    (mul_op_r),
+      .i_ew    (mul_ew_r),
+      .i_a     (mul_a_r),
+      .i_b     (mul_b_r),
+      .i_c     (mul_c_r),
+      .o_valid (mul_result_valid),
+      .o_result(mul_result)
+  );
+
+  // Non-linear unit, one element per cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      nlu_valid_r <= 1'b0;
+    end else begin
+      nlu_valid_r <= i_nlu.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_nlu.valid) begin
+      logic [31:0] word;
+      word = vrf_r[i_nlu.raddr_a];
+      nlu_op_r <= nlu_op_e'(i_nlu.op[2:0]);
+      nlu_scalar_r <= i_nlu.scalar;
+      nlu_tag_r <= {i_nlu.raddr_c, i_nlu.step, 1'b0};
+      if (i_nlu.ew == EW_32) nlu_operand_r <= word;
+      else nlu_operand_r <= {16'd0, i_nlu.step ? word[31:16] : word[15:0]};
+    end
+  end
+
+  logic [31:0] nlu_raw_result;
+
+  fm_nlu #(
+      .TAG_W(8)
+  ) u_nlu (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_valid  (nlu_valid_r),
+      .i_op     (nlu_op_r),
+      .i_operand(nlu_operand_r),
+      .i_scalar (nlu_scalar_r),
+      .i_tag    (nlu_tag_r),
+      .o_valid  (nlu_result_valid),
+      .o_result (nlu_raw_result),
+      .o_tag    (nlu_result_tag)
+  );
+
+  // A 16-bit result goes to the half its element came from
+  assign nlu_result = nlu_result_tag[1] ? {nlu_raw_result[15:0], 16'd0} : nlu_raw_result;
+
+  // Fields of the shared issue structs that this lane does not use
+  logic unused_issue;
+  assign unused_issue = ^{i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_nlu.raddr_b,
+                          i_nlu.vs1_vector, i_nlu.first, nlu_result_tag[0]};
+
+`ifndef SYNTHESIS
+  // Pipes never write one bit of one word in the same cycle
+  for (genvar port = 0; port < PORTS; port++) begin : g_port_checks
+    for (genvar other = port + 1; other < PORTS; other++) begin : g_other
+      property p_no_write_collision;
+        @(posedge i_clk) disable iff (!i_rst_n)
+            (writes[port].bits != '0) && (writes[other].bits != '0) &&
+            (writes[port].addr == writes[other].addr) |->
+            (writes[port].bits & writes[other].bits) == '0;
+      endproperty
+      assert property (p_no_write_collision);
+    end
+  end
+
+  property p_mul_write_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_mul_write.bits != '0) |-> mul_result_valid;
+  endproperty
+  assert property (p_mul_write_aligned);
+
+  property p_nlu_write_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (i_nlu_write.bits != '0) |-> nlu_result_valid && (nlu_result_tag[7:2] == i_nlu_write.addr);
+  endproperty
+  assert property (p_nlu_write_aligned);
+`endif
+
+endmodule
