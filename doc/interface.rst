@@ -693,6 +693,9 @@ completions.
      - The element with the higher index is written last.
    * - An unordered indexed store (``vsuxei``) with equal indices
      - One of the elements remains. Which one is free.
+   * - Elements of one unit-stride or strided store that write the same
+       byte (a zero stride, for example)
+     - One of the elements remains. Which one is free.
    * - A remote store followed by a barrier arrival without FENCE
      - Free. A FENCE before the arrival makes the store visible first.
    * - Two cores issue ``PUSH`` in one cycle
