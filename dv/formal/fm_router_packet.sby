@@ -1,0 +1,17 @@
+# Router packet framing and flit order per output VC, unbounded (PDR)
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_CREDIT=0 fm_pkg.sv fm_clock_gate_formal.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv
+prep -top fm_router_formal
+
+[files]
+fm_clock_gate_formal.sv
+fm_router_formal.sv
+../../rtl/pkg/fm_pkg.sv
+../../rtl/common/fm_rr_arbiter.sv
+../../rtl/mesh/fm_router.sv

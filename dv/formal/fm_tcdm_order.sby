@@ -1,0 +1,20 @@
+# Crossbar response count, bank exclusion, read-modify-write hold and safe gating, k-induction
+[options]
+mode prove
+depth 6
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS --top fm_tcdm_formal -G CHECK_DATA=0 fm_pkg.sv fm_clock_gate_formal.sv fm_sram_1rw.sv fm_tcdm_bank.sv fm_tcdm_reservation.sv fm_tcdm.sv fm_tcdm_formal.sv
+prep -top fm_tcdm_formal
+
+[files]
+fm_clock_gate_formal.sv
+fm_tcdm_formal.sv
+../../rtl/pkg/fm_pkg.sv
+../../rtl/common/fm_sram_1rw.sv
+../../rtl/cluster/fm_tcdm_bank.sv
+../../rtl/cluster/fm_tcdm_reservation.sv
+../../rtl/cluster/fm_tcdm.sv
