@@ -1,0 +1,36 @@
+# Power unit: Q-channel, cluster reset sequencing and clock enables
+POWER_BUILD := $(BUILD)/power
+POWER_SEEDS := 1 2 3
+POWER_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	--x-assign unique --x-initial unique -O2
+
+TEST_TARGETS += test-power
+
+.PHONY: test-power
+
+$(POWER_BUILD)/tb/Vtb_power: rtl/cluster/fm_power.sv dv/tb/power/tb_power.sv rtl/pkg/fm_pkg.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(POWER_VFLAGS) -Mdir $(@D) rtl/pkg/fm_pkg.sv rtl/cluster/fm_power.sv \
+		dv/tb/power/tb_power.sv --top-module tb_power -o Vtb_power > $(@D)/build.log 2>&1 \
+		|| (tail -n 20 $(@D)/build.log; exit 1)
+
+# A seed passes only with its PASS line, so a crash or watchdog counts as a failure
+test-power: $(POWER_BUILD)/tb/Vtb_power
+	@pass=0; fail=0; \
+	for seed in $(POWER_SEEDS); do \
+	  log=$(POWER_BUILD)/seed$$seed.log; \
+	  timeout 120 $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1; \
+	  if grep -q "^power: seed $$seed PASS" $$log; then pass=$$((pass + 1)); \
+	  else fail=$$((fail + 1)); echo "power: seed $$seed failed, see $$log"; \
+	    grep -m 8 -E "ERROR|Assertion|watchdog|%Error" $$log; fi; \
+	done; \
+	echo "power: $$pass passed, $$fail failed"; \
+	test $$fail -eq 0
+
+# Flop bits per clock domain of one cluster, for the harness's gating figure.
+# Yosys takes several minutes per build, so this stays out of continuous integration.
+.PHONY: gating-bits
+
+gating-bits:
+	@mkdir -p $(POWER_BUILD)/gating
+	$(PYTHON) syn/gating_bits.py --work $(POWER_BUILD)/gating -o syn/fm_gating_bits.tsv
