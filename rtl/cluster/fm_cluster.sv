@@ -69,13 +69,18 @@ module fm_cluster
   logic cluster_rst_req;
   logic reset_hold;
   logic cluster_rst_n_r;
+  logic cluster_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cluster_rst_n_r <= 1'b0;
     else cluster_rst_n_r <= !(i_ndmreset || cluster_rst_req || reset_hold);
   end
 
-  assign o_debug_unavailable = {CORES{!cluster_rst_n_r}};
+  // The block reset goes straight through, so the cluster is in reset from
+  // the first edge of the block reset and not one cycle later
+  assign cluster_rst_n = cluster_rst_n_r && i_rst_n;
+
+  assign o_debug_unavailable = {CORES{!cluster_rst_n}};
 
   // Shared-memory ports
   logic         [PORTS-1:0]       tcdm_req_valid;
@@ -127,25 +132,26 @@ module fm_cluster
     localparam int SCALAR_PORT = core * CORE_PORTS;
     localparam int LANE_PORT = SCALAR_PORT + 1;
 
-    logic                      dmem_valid;
-    dmem_req_t                 dmem_req;
-    logic                      dmem_ready;
-    logic                      dmem_rsp_valid;
-    dmem_rsp_t                 dmem_rsp;
-    logic                      posted_ack;
-    logic                      vq_valid;
-    vinsn_t                    vq;
-    logic                      vq_ready;
-    logic                      vdone_valid;
-    vdone_t                    vdone;
-    logic                      vmem_retire;
-    logic                      scalar_store_pending;
-    logic          [3:0][ 7:0] pmp_cfg;
-    logic          [3:0][31:0] pmp_addr;
-    logic                      priv_user;
-    commit_trace_t             trace_commit;
-    store_trace_t              trace_store;
-    logic                      perf_vstall;
+    logic                            dmem_valid;
+    dmem_req_t                       dmem_req;
+    logic                            dmem_ready;
+    logic                            dmem_rsp_valid;
+    dmem_rsp_t                       dmem_rsp;
+    logic                            posted_ack;
+    logic                            vq_valid;
+    vinsn_t                          vq;
+    logic                            vq_ready;
+    logic                            vdone_valid;
+    vdone_t                          vdone;
+    logic                            vmem_retire;
+    logic                            scalar_store_pending;
+    logic          [      3:0][ 7:0] pmp_cfg;
+    logic          [      3:0][31:0] pmp_addr;
+    logic                            priv_user;
+    commit_trace_t                   trace_commit;
+    store_trace_t                    trace_store;
+    store_trace_t  [LANES-1:0]       trace_vstore;
+    logic                            perf_vstall;
 
     fm_core #(
         .CLUSTERS  (CLUSTERS),
@@ -154,7 +160,7 @@ module fm_cluster
         .LANES     (LANES)
     ) u_core (
         .i_clk                 (i_clk),
-        .i_rst_n               (cluster_rst_n_r),
+        .i_rst_n               (cluster_rst_n),
         .i_hart_id             (32'(i_cluster_id) * 32'(CORES) + 32'(core)),
         .i_cluster_id          (i_cluster_id),
         .i_core_id             (2'(core)),
@@ -212,7 +218,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_demux (
         .i_clk             (i_clk),
-        .i_rst_n           (cluster_rst_n_r),
+        .i_rst_n           (cluster_rst_n),
         .i_cluster_id      (i_cluster_id),
         .i_core_id         (2'(core)),
         .i_req_valid       (dmem_valid),
@@ -247,9 +253,10 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_vector (
         .i_clk                 (i_clk),
-        .i_rst_n               (cluster_rst_n_r),
+        .i_rst_n               (cluster_rst_n),
         .i_cluster_id          (i_cluster_id),
         .i_core_id             (2'(core)),
+        .i_hart_id             (4'(32'(i_cluster_id) * 32'(CORES) + 32'(core))),
         .i_vq_valid            (vq_valid),
         .i_vq                  (vq),
         .o_vq_ready            (vq_ready),
@@ -271,12 +278,13 @@ module fm_cluster
         .i_ni_req_ready        (vlsu_ni_req_ready[core]),
         .i_ni_rsp_valid        (vlsu_ni_rsp_valid[core]),
         .i_ni_rsp              (vlsu_ni_rsp[core]),
-        .o_perf_vstall         (perf_vstall)
+        .o_perf_vstall         (perf_vstall),
+        .o_trace_vstore        (trace_vstore)
     );
 
     // Verification traces and the stall event stay inside the cluster
     logic unused_core;
-    assign unused_core = ^{trace_commit, trace_store, perf_vstall};
+    assign unused_core = ^{trace_commit, trace_store, trace_vstore, perf_vstall};
   end
 
   // Shared memory
@@ -287,7 +295,7 @@ module fm_cluster
       .HARTS     (CORES)
   ) u_tcdm (
       .i_clk      (i_clk),
-      .i_rst_n    (cluster_rst_n_r),
+      .i_rst_n    (cluster_rst_n),
       .i_req_valid(tcdm_req_valid),
       .i_req      (tcdm_req),
       .o_req_ready(tcdm_req_ready),
@@ -311,7 +319,7 @@ module fm_cluster
       .L2_BYTES(L2_BYTES)
   ) u_icache (
       .i_clk             (i_clk),
-      .i_rst_n           (cluster_rst_n_r),
+      .i_rst_n           (cluster_rst_n),
       .i_fetch_valid     (fetch_valid),
       .i_fetch_addr      (fetch_addr),
       .o_fetch_ready     (fetch_ready),
@@ -347,7 +355,7 @@ module fm_cluster
       .CORES(CORES)
   ) u_periph (
       .i_clk          (i_clk),
-      .i_rst_n        (cluster_rst_n_r),
+      .i_rst_n        (cluster_rst_n),
       .i_req_valid    (periph_req_valid),
       .i_req          (periph_req),
       .o_req_ready    (periph_req_ready),
@@ -387,7 +395,7 @@ module fm_cluster
       .L2_BYTES  (L2_BYTES)
   ) u_dma (
       .i_clk           (i_clk),
-      .i_rst_n         (cluster_rst_n_r),
+      .i_rst_n         (cluster_rst_n),
       .i_cluster_id    (i_cluster_id),
       .i_reg_valid     (dma_reg_valid),
       .i_reg_req       (dma_reg_req),
@@ -426,7 +434,7 @@ module fm_cluster
   ) u_ni (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_cluster_rst_n   (cluster_rst_n_r),
+      .i_cluster_rst_n   (cluster_rst_n),
       .i_x               (i_x),
       .i_y               (i_y),
       .i_flit            (i_flit),
@@ -479,7 +487,7 @@ module fm_cluster
   ) u_ebp (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_cluster_rst_n     (cluster_rst_n_r),
+      .i_cluster_rst_n     (cluster_rst_n),
       .i_test_en           (i_test_en),
       .i_cluster_id        (i_cluster_id),
       .i_reg_valid         (ebp_valid),

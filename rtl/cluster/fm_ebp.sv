@@ -5,7 +5,9 @@
 // per-core event bits, and a wait load stays pending until its core's status
 // AND mask is nonzero or the core cancels it. The doorbell register, the
 // Q-channel and QACTIVE sit on the block reset, everything else on the
-// cluster reset. The Q-channel denies every request for now.
+// cluster reset. A Q-channel request is denied at once while any core is
+// awake or has a wake cause, and is otherwise accepted once the cluster has
+// drained, after the cluster reset has been held for STOP_RESET_CYCLES.
 module fm_ebp
   import fm_pkg::*;
 #(
@@ -63,6 +65,7 @@ module fm_ebp
 );
 
   localparam int ACTIVITY_UNITS = 2 * MAX_CORES + 3;
+  localparam int STOP_RESET_CYCLES = 4;
   localparam int ACTIVITY_DMA = 2 * MAX_CORES;
   localparam int ACTIVITY_ICACHE = 2 * MAX_CORES + 1;
 
@@ -79,8 +82,11 @@ module fm_ebp
   localparam logic [11:0] REG_DOORBELL = 12'h084;
   localparam logic [11:0] REG_ACTIVITY = 12'h100;
 
-  typedef enum logic {
+  typedef enum logic [2:0] {
     Q_RUN,
+    Q_REQUEST,
+    Q_RESET,
+    Q_STOPPED,
     Q_DENIED
   } qstate_e;
 
@@ -140,7 +146,10 @@ module fm_ebp
   logic [7:0] doorbell_nxt;
   qstate_e qstate_r;
   qstate_e qstate_nxt;
+  logic [$clog2(STOP_RESET_CYCLES)-1:0] stop_count_r;
   logic qactive_r;
+  logic stop_deny;
+  logic drained;
 
   always_comb begin
     doorbell_nxt = doorbell_r;
@@ -148,31 +157,40 @@ module fm_ebp
     doorbell_nxt = doorbell_nxt | i_doorbell_set;
   end
 
+  // Deny wins over a drain that completes in the same cycle
   always_comb begin
     qstate_nxt = qstate_r;
-    case (qstate_r)
-      Q_RUN:    if (!i_qreq_n) qstate_nxt = Q_DENIED;
-      Q_DENIED: if (i_qreq_n) qstate_nxt = Q_RUN;
-      default:  qstate_nxt = Q_RUN;
+    unique case (qstate_r)
+      Q_RUN:     if (!i_qreq_n) qstate_nxt = Q_REQUEST;
+      Q_REQUEST: begin
+        if (stop_deny) qstate_nxt = Q_DENIED;
+        else if (drained) qstate_nxt = Q_RESET;
+      end
+      Q_RESET:   if (stop_count_r == '1) qstate_nxt = Q_STOPPED;
+      Q_STOPPED: if (i_qreq_n) qstate_nxt = Q_RUN;
+      Q_DENIED:  if (i_qreq_n) qstate_nxt = Q_RUN;
+      default:   qstate_nxt = Q_RUN;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      doorbell_r <= '0;
-      qstate_r   <= Q_RUN;
-      qactive_r  <= 1'b0;
+      doorbell_r   <= '0;
+      qstate_r     <= Q_RUN;
+      stop_count_r <= '0;
+      qactive_r    <= 1'b0;
     end else begin
-      doorbell_r <= doorbell_nxt;
-      qstate_r   <= qstate_nxt;
-      qactive_r  <= i_power_request || (doorbell_r != '0) || i_ni_wake;
+      doorbell_r   <= doorbell_nxt;
+      qstate_r     <= qstate_nxt;
+      stop_count_r <= (qstate_r == Q_RESET) ? stop_count_r + 1'b1 : '0;
+      qactive_r    <= i_power_request || (doorbell_r != '0) || i_ni_wake;
     end
   end
 
   assign o_qdeny = qstate_r == Q_DENIED;
-  assign o_qaccept_n = 1'b1;
+  assign o_qaccept_n = qstate_r != Q_STOPPED;
   assign o_qactive = qactive_r;
-  assign o_cluster_rst_req = 1'b0;
+  assign o_cluster_rst_req = (qstate_r == Q_RESET) || (qstate_r == Q_STOPPED);
 
   // Barriers
   logic [NUM_BARRIERS-1:0][CORES-1:0] bar_mask_r;
@@ -255,6 +273,28 @@ module fm_ebp
       wait_pending_nxt[core] = waiting[core] && !wake[core] && !cancel[core];
     end
   end
+
+  // Q-channel deny causes and drain
+  //
+  // A core counts as asleep in WFI, in a pending wait load, or when it has
+  // nothing to do at all. A posted-store error denies even if the core has
+  // its interrupt disabled, because we cannot see the core's enables.
+  logic [CORES-1:0] core_awake;
+  logic [CORES-1:0] wake_cause;
+
+  always_comb begin
+    for (int core = 0; core < CORES; core++) begin
+      core_awake[core] = i_core_busy[core] && !i_core_sleeping[core] && !wait_pending_r[core];
+      wake_cause[core] = (wait_pending_r[core] && (status_nxt[core] & mask_r[core]) != '0) ||
+          ((status_nxt[core] & irq_mask_r[core]) != '0) || i_bus_error[core] ||
+          i_wait_cancel[core];
+    end
+  end
+
+  assign stop_deny = (core_awake != '0) || (wake_cause != '0) || i_dma_queue_nonempty ||
+      i_power_request;
+  assign drained = !i_dma_busy && !i_ni_busy && (i_vector_busy == '0) && !i_icache_busy &&
+      !i_tcdm_busy;
 
   // Activity counters, each on its own unit's gated clock
   logic [ACTIVITY_UNITS-1:0][31:0] activity_count;
@@ -376,19 +416,19 @@ module fm_ebp
   assign o_core_irq = irq_r;
   assign o_host_irq_set = host_irq_r;
 
-  // Clocks stay on until the power work lands
-  assign o_core_clk_en = '1;
-  assign o_vector_clk_en = '1;
-  assign o_dma_clk_en = 1'b1;
-  assign o_icache_clk_en = 1'b1;
-  assign o_tcdm_clk_en = 1'b1;
+  // Clocks stay on except while the cluster is stopped, until the per-unit
+  // enables land. The stop sequence resets the cluster before it gates.
+  logic clocks_on;
+  assign clocks_on = qstate_r != Q_STOPPED;
+  assign o_core_clk_en = {CORES{clocks_on}};
+  assign o_vector_clk_en = {CORES{clocks_on}};
+  assign o_dma_clk_en = clocks_on;
+  assign o_icache_clk_en = clocks_on;
+  assign o_tcdm_clk_en = clocks_on;
 
-  // Inputs kept for the Q-channel drain and the clock-gate enables
-  logic unused_power;
-  assign unused_power = ^{i_core_sleeping, i_core_busy, i_vector_busy, i_dma_busy,
-                          i_dma_queue_nonempty, i_ni_busy, i_icache_busy, i_tcdm_busy,
-                          i_reg_req.be, i_reg_req.addr[15:12], i_reg_req.addr[1:0],
-                          i_reg_req.wdata};
+  logic unused_request;
+  assign unused_request = ^{i_reg_req.be, i_reg_req.addr[15:12], i_reg_req.addr[1:0],
+                            i_reg_req.wdata};
 
 `ifndef SYNTHESIS
   // One outstanding access per core, answered exactly once
@@ -430,7 +470,7 @@ module fm_ebp
     assert property (p_never_all_arrived);
   end
 
-  // Q-channel handshake: QDENY rises only on a request and falls only after QREQn rises
+  // Q-channel handshake
   property p_qdeny_rise;
     @(posedge i_clk) disable iff (!i_rst_n) $rose(
         o_qdeny
@@ -449,10 +489,45 @@ module fm_ebp
   endproperty
   assert property (p_qdeny_fall);
 
-  property p_no_accept;
-    @(posedge i_clk) disable iff (!i_rst_n) o_qaccept_n;
+  property p_qaccept_fall;
+    @(posedge i_clk) disable iff (!i_rst_n) $fell(
+        o_qaccept_n
+    ) |-> $past(
+        !i_qreq_n
+    );
   endproperty
-  assert property (p_no_accept);
+  assert property (p_qaccept_fall);
+
+  property p_qaccept_rise;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        o_qaccept_n
+    ) |-> $past(
+        i_qreq_n
+    );
+  endproperty
+  assert property (p_qaccept_rise);
+
+  property p_accept_or_deny;
+    @(posedge i_clk) disable iff (!i_rst_n) !(o_qdeny && !o_qaccept_n);
+  endproperty
+  assert property (p_accept_or_deny);
+
+  property p_stopped_in_reset;
+    @(posedge i_clk) disable iff (!i_rst_n) !o_qaccept_n |-> o_cluster_rst_req;
+  endproperty
+  assert property (p_stopped_in_reset);
+
+  // The reset reaches the cluster with its clocks running before QACCEPTn falls
+  property p_reset_before_accept;
+    @(posedge i_clk) disable iff (!i_rst_n) $fell(
+        o_qaccept_n
+    ) |-> $past(
+        o_cluster_rst_req, STOP_RESET_CYCLES
+    ) && $past(
+        clocks_on
+    );
+  endproperty
+  assert property (p_reset_before_accept);
 `endif
 
 endmodule

@@ -132,8 +132,8 @@ module fm_core_vdecode
               // Single-width reductions
               o_info.needs_vstart0 = 1'b1;
               illegal = misaligned(vs2, group);
-            end else if (form == FORM_MVV && funct6 >= 6'h18) begin
-              // Mask logic
+            end else if (form == FORM_MVV && funct6[5:3] == 3'b011) begin
+              // Mask logic, funct6 0x18 to 0x1F
               illegal = !vm;
             end else if (funct6 == 6'h10) begin
               if (form == FORM_MVX) begin

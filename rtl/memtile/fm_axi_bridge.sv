@@ -3,7 +3,9 @@
 // Each admitted read or write takes a free AXI ID of its own, so the DRAM
 // controller may finish them in any order. Read data lands in a reorder buffer
 // with one 16-beat slot per read ID and leaves in request order once the whole
-// burst is in. Write responses also leave in request order. Because AXI orders
+// burst is in. Write responses leave as their B responses arrive, because
+// requesters match them by tag and a failed write must not wait behind an
+// earlier one that is still outstanding. Because AXI orders
 // nothing across IDs, an access that overlaps an outstanding write, or a write
 // that overlaps an outstanding read, waits until that response has arrived.
 module fm_axi_bridge
@@ -370,7 +372,6 @@ module fm_axi_bridge
   flit_t out_flit;
   logic out_queue_room;
   logic read_order_room;
-  logic write_order_room;
 
   fm_fifo #(
       .T    (logic [ID_W-1:0]),
@@ -475,32 +476,34 @@ module fm_axi_bridge
   assign o_read_bulk_valid = out_valid && !(out_flit.head && out_flit.tail);
   assign o_read_word_valid = out_valid && out_flit.head && out_flit.tail;
 
-  // Write responses in request order
+  // Write responses in completion order, round robin over the finished IDs
   logic [IDS-1:0] write_done_r;
   logic [IDS-1:0] write_error_r;
+  logic [IDS-1:0] write_finished;
+  logic [IDS-1:0] write_pick;
   logic worder_valid;
   logic [ID_W-1:0] worder_id;
   logic worder_pop;
   reply_t write_head_reply;
 
-  fm_fifo #(
-      .T    (logic [ID_W-1:0]),
-      .DEPTH(IDS)
-  ) u_write_order (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(write_admit),
-      .o_ready(write_order_room),
-      .i_data (write_id),
-      .o_valid(worder_valid),
-      .i_ready(worder_pop),
-      .o_data (worder_id),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .o_count()
-      /* verilator lint_on PINCONNECTEMPTY */
+  assign write_finished = write_done_r & ~write_free_r;
+  assign worder_valid   = write_finished != '0;
+
+  fm_rr_arbiter #(
+      .N(IDS)
+  ) u_write_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (write_finished),
+      .i_advance  (worder_pop),
+      .o_gnt      (write_pick),
+      .o_gnt_index(worder_id)
   );
 
-  assign write_head_reply = write_reply_r[worder_id];
+  logic unused_write_pick;
+  assign unused_write_pick = ^write_pick;
+
+  assign write_head_reply  = write_reply_r[worder_id];
 
   always_comb begin
     o_write_flit = '0;
@@ -510,8 +513,8 @@ module fm_axi_bridge
         '(response_to(write_head_reply, write_error_r[worder_id] ? MSG_ERROR_RSP : MSG_WRITE_RSP));
   end
 
-  assign o_write_bulk_valid = worder_valid && write_done_r[worder_id] && write_head_reply.bulk;
-  assign o_write_word_valid = worder_valid && write_done_r[worder_id] && !write_head_reply.bulk;
+  assign o_write_bulk_valid = worder_valid && write_head_reply.bulk;
+  assign o_write_word_valid = worder_valid && !write_head_reply.bulk;
   assign worder_pop = (o_write_bulk_valid || o_write_word_valid) && i_write_ready;
 
   // ID bookkeeping
@@ -609,8 +612,7 @@ module fm_axi_bridge
   // Every ID has its place in the order queues, and reads reserve output room
   a_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (out_push |-> out_queue_room) and (read_admit |-> read_order_room) and
-      (write_admit |-> write_order_room));
+      (out_push |-> out_queue_room) and (read_admit |-> read_order_room));
 
   // No read is admitted over an outstanding write
   a_read_hold :

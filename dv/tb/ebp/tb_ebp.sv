@@ -48,6 +48,14 @@ module tb_ebp;
   logic dma_clk_en;
   logic icache_clk_en;
   logic tcdm_clk_en;
+  logic [CORES-1:0] core_sleeping;
+  logic [CORES-1:0] core_busy;
+  logic [CORES-1:0] vector_busy;
+  logic dma_busy;
+  logic dma_queue_nonempty;
+  logic ni_busy;
+  logic icache_busy;
+  logic tcdm_busy;
 
   fm_ebp #(
       .CORES(CORES)
@@ -69,14 +77,14 @@ module tb_ebp;
       .i_ni_wake           (ni_wake),
       .o_core_irq          (core_irq),
       .o_host_irq_set      (host_irq_set),
-      .i_core_sleeping     ('0),
-      .i_core_busy         ('0),
-      .i_vector_busy       ('0),
-      .i_dma_busy          (1'b0),
-      .i_dma_queue_nonempty(1'b0),
-      .i_ni_busy           (1'b0),
-      .i_icache_busy       (1'b0),
-      .i_tcdm_busy         (1'b0),
+      .i_core_sleeping     (core_sleeping),
+      .i_core_busy         (core_busy),
+      .i_vector_busy       (vector_busy),
+      .i_dma_busy          (dma_busy),
+      .i_dma_queue_nonempty(dma_queue_nonempty),
+      .i_ni_busy           (ni_busy),
+      .i_icache_busy       (icache_busy),
+      .i_tcdm_busy         (tcdm_busy),
       .i_power_request     (power_request),
       .o_core_clk_en       (core_clk_en),
       .o_vector_clk_en     (vector_clk_en),
@@ -420,6 +428,19 @@ module tb_ebp;
   logic qactive_model_prev;
   int qreq_stable;
   logic qreq_prev;
+  logic qaccept_prev = 1'b1;
+  logic qdeny_prev = 1'b0;
+  logic rst_req_prev = 1'b0;
+  int rst_req_cycles = 0;
+  bit drain_seen = 0;
+
+  // A stop needs every drain input idle and no deny cause in the cycle
+  // before the cluster reset is requested
+  function automatic bit stop_allowed();
+    return !dma_busy && !dma_queue_nonempty && !ni_busy && vector_busy == '0 && !icache_busy &&
+        !tcdm_busy && !power_request && bus_error == '0 && wait_cancel == '0 &&
+        (core_busy & ~core_sleeping) == '0;
+  endfunction
 
   always @(posedge clk) begin
     logic qactive_model;
@@ -444,10 +465,31 @@ module tb_ebp;
       if (qreq_n == qreq_prev) qreq_stable++;
       else qreq_stable = 0;
       qreq_prev = qreq_n;
-      if (!qaccept_n) fail("QACCEPTn fell");
-      if (qreq_stable >= 2 && qdeny != !qreq_n)
-        fail($sformatf("qdeny %b with qreq_n %b", qdeny, qreq_n));
+      if (!qaccept_n && qdeny) fail("QACCEPTn low and QDENY high together");
+      if (!qaccept_n && !cluster_rst_req) fail("QACCEPTn low without the cluster reset");
+      if (qdeny && !qdeny_prev && qreq_prev) fail("QDENY rose without a request");
+      if (!qdeny && qdeny_prev && !qreq_prev) fail("QDENY fell while QREQn is low");
+      if (!qaccept_n && qaccept_prev && qreq_prev) fail("QACCEPTn fell without a request");
+      if (qaccept_n && !qaccept_prev && !qreq_prev) fail("QACCEPTn rose while QREQn is low");
+      if (!qaccept_n && qaccept_prev && rst_req_cycles < 4) begin
+        fail($sformatf("QACCEPTn fell after %0d cycles of cluster reset", rst_req_cycles));
+      end
+      if (cluster_rst_req && !rst_req_prev && !drain_seen)
+        fail("cluster reset requested before the drain");
+      if (qreq_stable >= 2 && qreq_n && (qdeny || !qaccept_n || cluster_rst_req)) begin
+        fail($sformatf(
+             "Q-channel not back in run: qdeny %b qaccept_n %b reset %b",
+             qdeny,
+             qaccept_n,
+             cluster_rst_req
+             ));
+      end
     end
+    rst_req_cycles = cluster_rst_req ? rst_req_cycles + 1 : 0;
+    drain_seen = rst_n && !qreq_n && stop_allowed();
+    qaccept_prev = qaccept_n;
+    qdeny_prev = qdeny;
+    rst_req_prev = cluster_rst_req;
   end
 
   function automatic logic cond_irq(int core);
@@ -600,34 +642,196 @@ module tb_ebp;
     finish_test("wait and cancel", errors_at_start);
   endtask
 
+  // Q-channel helpers
+  task automatic q_request();
+    @(negedge clk);
+    qreq_n = 1'b0;
+  endtask
+
+  task automatic q_expect(bit accept, int limit, string what);
+    int waited = 0;
+    while (qaccept_n && !qdeny && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (accept && qaccept_n) fail($sformatf("%s: not accepted within %0d cycles", what, limit));
+    if (!accept && !qdeny) fail($sformatf("%s: not denied within %0d cycles", what, limit));
+  endtask
+
+  task automatic q_expect_pending(int cycles, string what);
+    repeat (cycles) begin
+      @(posedge clk);
+      if (!qaccept_n || qdeny || cluster_rst_req)
+        fail($sformatf("%s: answered during the drain", what));
+    end
+  endtask
+
+  // The cluster registers the reset request once, as fm_cluster does
+  task automatic q_expect_stop(int limit, string what);
+    int waited = 0;
+    while (!cluster_rst_req && !qdeny && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!cluster_rst_req) fail($sformatf("%s: no cluster reset within %0d cycles", what, limit));
+    @(negedge clk);
+    cluster_rst_n = 1'b0;
+    q_expect(1, 8, what);
+  endtask
+
+  task automatic q_release();
+    @(negedge clk);
+    qreq_n = 1'b1;
+    repeat (3) @(posedge clk);
+    if (!qaccept_n || qdeny || cluster_rst_req) fail("Q-channel did not return to run");
+  endtask
+
+  // Every core waits on the given events
+  task automatic all_wait(logic [EVT_W-1:0] events);
+    for (int core = 0; core < CORES; core++) begin
+      push_op(core, EVT_MASK, 1, 32'(events));
+      push_op(core, EVT_WAIT, 0);
+    end
+    repeat (20) @(posedge clk);
+    for (int core = 0; core < CORES; core++) begin
+      if (!busy[core] || !is_wait[core]) fail($sformatf("core %0d is not waiting", core));
+    end
+  endtask
+
+  task automatic cancel_all();
+    @(negedge clk);
+    for (int core = 0; core < CORES; core++) if (busy[core] && is_wait[core]) cancel_req[core] = 1;
+    wait_idle();
+  endtask
+
+  // The last arrival wakes the waiting cores in the cycle QREQn falls, so
+  // the request is denied, and the DMA event is not lost
   task automatic test_same_cycle();
     int errors_at_start = errors;
-    int qdeny_wait = 0;
+    int done_before[CORES];
     push_op(0, BAR_MASK + 16'(4 * 5), 1, 32'hF);
     wait_idle();
-    for (int core = 0; core < 3; core++) push_op(core, BAR_ARRIVE + 16'(4 * 5), 1, 0, core * 3);
-    wait_idle();
+    for (int core = 0; core < 3; core++) begin
+      done_before[core] = wait_done[core];
+      push_op(core, EVT_MASK, 1, 32'(1 << 5));
+      push_op(core, BAR_ARRIVE + 16'(4 * 5), 1, 0, core * 3);
+      push_op(core, EVT_WAIT, 0);
+    end
+    repeat (30) @(posedge clk);
     push_op(3, BAR_ARRIVE + 16'(4 * 5), 1, 0, 0, 1, 1);
     wait_idle();
+    for (int core = 0; core < 3; core++) begin
+      if (wait_done[core] != done_before[core] + 1) fail($sformatf("core %0d did not wake", core));
+    end
     for (int core = 0; core < CORES; core++) begin
       if (!m_status[core][5] || !m_status[core][EVT_DMA]) fail("model lost an event");
       push_op(core, EVT_STATUS, 0);
     end
     wait_idle();
-    while (!qdeny && qdeny_wait < 10) begin
-      @(posedge clk);
-      qdeny_wait++;
-    end
-    if (!qdeny) fail("Q-channel request not denied");
-    @(negedge clk);
-    qreq_n = 1'b1;
-    repeat (4) @(posedge clk);
-    if (qdeny) fail("QDENY did not fall after QREQn rose");
+    q_expect(0, 10, "request with the last arrival");
+    q_release();
     for (int core = 0; core < CORES; core++) begin
       push_op(core, EVT_STATUS, 1, 32'hFFF);
+      push_op(core, EVT_MASK, 1, 0);
     end
     wait_idle();
     finish_test("last arrival with DMA completion and Q-channel request", errors_at_start);
+  endtask
+
+  // Accept after the drain, reset while stopped, and every deny cause
+  task automatic test_qchannel();
+    int errors_at_start = errors;
+
+    // Accepted once the DMA drains, then stopped in reset
+    all_wait(1 << EVT_SOFTWARE);
+    dma_busy = 1'b1;
+    q_request();
+    q_expect_pending(40, "DMA busy");
+    @(negedge clk);
+    dma_busy = 1'b0;
+    q_expect_stop(4, "drained cluster");
+    repeat (20) @(posedge clk);
+    if (qaccept_n || !cluster_rst_req) fail("stopped cluster left its reset");
+    for (int core = 0; core < CORES; core++) if (busy[core]) fail("wait survived the stop");
+    q_release();
+    @(negedge clk);
+    cluster_rst_n = 1'b1;
+    push_op(0, CORE_ID_REG, 0);
+    wait_idle();
+
+    // A doorbell during the drain denies and wakes the cores
+    all_wait(1 << EVT_DOORBELL);
+    ni_busy = 1'b1;
+    q_request();
+    q_expect_pending(30, "network interface busy");
+    pending_doorbell = 8'h04;
+    q_expect(0, 4, "doorbell during the drain");
+    wait_idle();
+    @(negedge clk);
+    ni_busy = 1'b0;
+    q_release();
+    for (int core = 0; core < CORES; core++) push_op(core, DOORBELL, 1, 32'hFF);
+    for (int core = 0; core < CORES; core++) push_op(core, EVT_STATUS, 1, 32'hFFF);
+    wait_idle();
+
+    // A posted-store error during the drain denies, with the interrupt disabled
+    all_wait(1 << EVT_SOFTWARE);
+    vector_busy = 4'b0100;
+    q_request();
+    q_expect_pending(30, "vector unit busy");
+    pending_bus_error = 4'b0001;
+    q_expect(0, 4, "bus error during the drain");
+    @(negedge clk);
+    vector_busy = '0;
+    q_release();
+    cancel_all();
+
+    // A cancelled wait load (pending interrupt or halt) denies
+    all_wait(1 << EVT_SOFTWARE);
+    tcdm_busy = 1'b1;
+    q_request();
+    q_expect_pending(20, "shared memory busy");
+    @(negedge clk);
+    cancel_req[3] = 1;
+    q_expect(0, 4, "cancelled wait during the drain");
+    @(negedge clk);
+    tcdm_busy = 1'b0;
+    q_release();
+    cancel_all();
+
+    // Immediate denies
+    power_request = 1'b1;
+    q_request();
+    q_expect(0, 3, "POWER_REQ set");
+    @(negedge clk);
+    power_request = 1'b0;
+    q_release();
+    dma_queue_nonempty = 1'b1;
+    q_request();
+    q_expect(0, 3, "queued DMA descriptor");
+    @(negedge clk);
+    dma_queue_nonempty = 1'b0;
+    q_release();
+    core_busy = 4'b0010;
+    q_request();
+    q_expect(0, 3, "awake core");
+    q_release();
+    core_sleeping = 4'b0010;
+    icache_busy   = 1'b1;
+    q_request();
+    q_expect_pending(10, "core in WFI, cache busy");
+    @(negedge clk);
+    icache_busy = 1'b0;
+    q_expect_stop(4, "core in WFI");
+    q_release();
+    @(negedge clk);
+    cluster_rst_n = 1'b1;
+    @(negedge clk);
+    core_busy = '0;
+    core_sleeping = '0;
+    push_op(2, CORE_ID_REG, 0);
+    wait_idle();
+    finish_test("Q-channel drain, accept and deny causes", errors_at_start);
   endtask
 
   task automatic test_doorbell_irq();
@@ -749,6 +953,14 @@ module tb_ebp;
     ni_wake = 1'b0;
     power_request = 1'b0;
     qreq_n = 1'b1;
+    core_sleeping = '0;
+    core_busy = '0;
+    vector_busy = '0;
+    dma_busy = 1'b0;
+    dma_queue_nonempty = 1'b0;
+    ni_busy = 1'b0;
+    icache_busy = 1'b0;
+    tcdm_busy = 1'b0;
     for (int core = 0; core < CORES; core++) begin
       busy[core] = 0;
       cancel_req[core] = 0;
@@ -771,6 +983,7 @@ module tb_ebp;
     test_barrier_partial();
     test_wait_cancel();
     test_same_cycle();
+    test_qchannel();
     test_doorbell_irq();
     test_activity();
     test_random(6, 0);

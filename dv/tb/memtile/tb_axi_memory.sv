@@ -13,6 +13,7 @@ module tb_axi_memory #(
     input logic clk,
     input logic rst_n,
     input int   i_stall_percent,
+    input bit   i_hold_okay_writes,
 
     input  logic [  3:0] i_awid,
     input  logic [ 31:0] i_awaddr,
@@ -197,7 +198,13 @@ module tb_axi_memory #(
         int ready[$];
         ready.delete();
         o_bvalid <= 1'b0;
-        foreach (b_pending[i]) if (b_pending[i].due <= cycle) ready.push_back(i);
+        foreach (b_pending[i]) begin
+          if (b_pending[i].due <= cycle && !(i_hold_okay_writes && response_of(
+                  b_pending[i].addr
+              ) == 2'b00)) begin
+            ready.push_back(i);
+          end
+        end
         if (ready.size() != 0) begin
           int pick;
           pick = ready[$urandom_range(ready.size()-1)];

@@ -97,6 +97,7 @@ module tb_memtile;
   logic rvalid;
   logic rready;
   int axi_stall;
+  bit hold_okay_writes;
   int axi_errors;
 
   logic sba_valid;
@@ -171,37 +172,38 @@ module tb_memtile;
       .SLVERR_BASE(SLVERR_BASE),
       .DECERR_BASE(DECERR_BASE)
   ) u_axi_memory (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .i_stall_percent(axi_stall),
-      .i_awid         (awid),
-      .i_awaddr       (awaddr),
-      .i_awlen        (awlen),
-      .i_awsize       (awsize),
-      .i_awvalid      (awvalid),
-      .o_awready      (awready),
-      .i_wdata        (wdata),
-      .i_wstrb        (wstrb),
-      .i_wlast        (wlast),
-      .i_wvalid       (wvalid),
-      .o_wready       (wready),
-      .o_bid          (bid),
-      .o_bresp        (bresp),
-      .o_bvalid       (bvalid),
-      .i_bready       (bready),
-      .i_arid         (arid),
-      .i_araddr       (araddr),
-      .i_arlen        (arlen),
-      .i_arsize       (arsize),
-      .i_arvalid      (arvalid),
-      .o_arready      (arready),
-      .o_rid          (rid),
-      .o_rdata        (rdata),
-      .o_rresp        (rresp),
-      .o_rlast        (rlast),
-      .o_rvalid       (rvalid),
-      .i_rready       (rready),
-      .o_errors       (axi_errors)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .i_stall_percent   (axi_stall),
+      .i_hold_okay_writes(hold_okay_writes),
+      .i_awid            (awid),
+      .i_awaddr          (awaddr),
+      .i_awlen           (awlen),
+      .i_awsize          (awsize),
+      .i_awvalid         (awvalid),
+      .o_awready         (awready),
+      .i_wdata           (wdata),
+      .i_wstrb           (wstrb),
+      .i_wlast           (wlast),
+      .i_wvalid          (wvalid),
+      .o_wready          (wready),
+      .o_bid             (bid),
+      .o_bresp           (bresp),
+      .o_bvalid          (bvalid),
+      .i_bready          (bready),
+      .i_arid            (arid),
+      .i_araddr          (araddr),
+      .i_arlen           (arlen),
+      .i_arsize          (arsize),
+      .i_arvalid         (arvalid),
+      .o_arready         (arready),
+      .o_rid             (rid),
+      .o_rdata           (rdata),
+      .o_rresp           (rresp),
+      .o_rlast           (rlast),
+      .o_rvalid          (rvalid),
+      .i_rready          (rready),
+      .o_errors          (axi_errors)
   );
 
   // Network interface
@@ -789,6 +791,28 @@ module tb_memtile;
                  addr[31:2]) && reference[addr[31:2]] == 32'h2222_2222);
   endtask
 
+  // A failed write is answered while an earlier write still waits for its B
+  task automatic failed_write_not_held();
+    int errors_before;
+    int waited;
+    bit overtaken;
+    errors_before = check_errors + axi_errors;
+    hold_okay_writes = 1'b1;
+    core_directed[0].push_back('{write: 1'b1, addr: 32'h8000_3000, be: 4'hF, data: 32'h3333_3333
+                               });
+    core_directed[0].push_back('{write: 1'b1, addr: SLVERR_BASE + 32'h40, be: 4'hF, data: 32'h0
+                               });
+    waited = 0;
+    while (core_outstanding[0] != 1 || core_directed[0].size() != 0 || g_core[0].holding) begin
+      if (waited++ > 2000) break;
+      @(negedge clk);
+    end
+    overtaken = core_outstanding[0] == 1 && core_expect[0][core_tag[0]-8'd2].valid;
+    hold_okay_writes = 1'b0;
+    finish_phase("failed write answered while an earlier write is outstanding", errors_before,
+                 overtaken);
+  endtask
+
   task automatic random_traffic(string name, int cycles, int stall, int error_percent);
     int errors_before;
     errors_before = check_errors + axi_errors;
@@ -878,6 +902,7 @@ module tb_memtile;
     sba_tcdm_error = 1'b0;
     cluster_reset_request = 1'b0;
     axi_stall = 0;
+    hold_okay_writes = 1'b0;
     tcdm_stall = 0;
     core_error_percent = 0;
     dma_outstanding = 0;
@@ -899,6 +924,7 @@ module tb_memtile;
     random_traffic("random traffic with stalls on every channel", 6000, 40, 0);
     random_traffic("random traffic with SLVERR, DECERR and unmapped targets", 4000, 20, 15);
     store_store_load(32'h8000_1004);
+    failed_write_not_held();
     cluster_reset_in_traffic();
     block_reset_in_traffic();
     random_traffic("random traffic after the resets", 3000, 20, 5);
