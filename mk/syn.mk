@@ -12,11 +12,6 @@ SYN_CORES ?= 2
 syn_files_fm_rr_arbiter := rtl/common/common.f
 syn_files_fm_fifo := rtl/common/common.f
 syn_files_fm_router := rtl/common/common.f rtl/mesh/mesh.f
-# Router input buffers are flops by design (about 17.5 kbit), and Yosys sees
-# them as one memory
-syn_memory_bits_fm_router := 20480
-# The full router is about 145,000 cells, so layout takes one slot per VC
-pnr_params_fm_router := VC_DEPTH 1
 
 # Keep unit hierarchy in Yosys so that each distinct unit is mapped once and
 # the full-size top stays within the memory of one machine

@@ -329,6 +329,39 @@ module fm_core_csr
     end
   end
 
+  // Counter halves
+  //
+  // The 64-bit counters step as two 32-bit halves, so the retire enable and
+  // the write decode never meet a 64-bit carry chain. A registered flag says
+  // that the low half is all ones, and the high half steps in the same cycle
+  // in which the low half wraps, so a read of either half always sees the
+  // whole counter.
+  logic count_cycle;
+  logic count_instret;
+  logic mcycle_low_full_r;
+  logic minstret_low_full_r;
+
+  assign count_cycle   = !mcountinhibit_r[0];
+  assign count_instret = !mcountinhibit_r[2] && i_retire;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mcycle_low_full_r   <= 1'b0;
+      minstret_low_full_r <= 1'b0;
+    end else begin
+      if (write && i_addr == CSR_MCYCLE) begin
+        mcycle_low_full_r <= (wdata == '1);
+      end else if (count_cycle) begin
+        mcycle_low_full_r <= (mcycle_r[31:0] == 32'hFFFF_FFFE);
+      end
+      if (write && i_addr == CSR_MINSTRET) begin
+        minstret_low_full_r <= (wdata == '1);
+      end else if (count_instret) begin
+        minstret_low_full_r <= (minstret_r[31:0] == 32'hFFFF_FFFE);
+      end
+    end
+  end
+
   // State update
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -366,9 +399,15 @@ module fm_core_csr
       dcsr_prv_r <= PRIV_M;
       dcsr_cause_r <= '0;
     end else begin
-      // Counters; a CSR write below takes precedence
-      if (!mcountinhibit_r[0]) mcycle_r <= mcycle_r + 64'd1;
-      if (!mcountinhibit_r[2] && i_retire) minstret_r <= minstret_r + 64'd1;
+      // Counters, where a CSR write below takes precedence
+      if (count_cycle) begin
+        mcycle_r[31:0] <= mcycle_r[31:0] + 32'd1;
+        if (mcycle_low_full_r) mcycle_r[63:32] <= mcycle_r[63:32] + 32'd1;
+      end
+      if (count_instret) begin
+        minstret_r[31:0] <= minstret_r[31:0] + 32'd1;
+        if (minstret_low_full_r) minstret_r[63:32] <= minstret_r[63:32] + 32'd1;
+      end
       for (int counter = 0; counter < HPM_COUNTERS; counter++) begin
         if (!mcountinhibit_r[counter+3] && i_events[counter])
           hpm_r[counter] <= hpm_r[counter] + 32'd1;
@@ -483,5 +522,16 @@ module fm_core_csr
   assign o_vtype = vtype_r;
   assign o_vstart = vstart_r;
   assign o_vector_enabled = (vs_r != 2'b00);
+
+`ifndef SYNTHESIS
+  // The wrap flags always match their low halves
+  a_mcycle_low_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      mcycle_low_full_r == (mcycle_r[31:0] == '1));
+
+  a_minstret_low_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      minstret_low_full_r == (minstret_r[31:0] == '1));
+`endif
 
 endmodule

@@ -3,10 +3,10 @@
 // A flit is allocated in the cycle it arrives: an input VC with an empty
 // buffer offers the flit straight from the link, so route computation and the
 // combined VC and switch allocation run alongside the buffer write. In the
-// second cycle the granted slot is read through the crossbar into the output
-// register, and its credit goes back upstream. Each output has one
-// round-robin arbiter over all twenty input VCs, and a head flit may take its
-// output VC only while no other packet holds it.
+// second cycle each VC reads its oldest flit, the switch copies the granted
+// one into the output register, and its credit goes back upstream. Each
+// output has one round-robin arbiter over all twenty input VCs, and a head
+// flit may take its output VC only while no other packet holds it.
 module fm_router
   import fm_pkg::*;
 #(
@@ -32,14 +32,16 @@ module fm_router
 
   localparam int INPUTS = NUM_PORTS * NUM_VCS;
   localparam int INPUT_W = $clog2(INPUTS);
-  localparam int SLOT_W = (VC_DEPTH > 1) ? $clog2(VC_DEPTH) : 1;
   localparam int COUNT_W = $clog2(VC_DEPTH + 1);
   localparam int VC_W = $clog2(NUM_VCS);
 
-  // The whole flit is kept so that the router carries every link field
+  // A buffered flit without valid, network and VC, which the buffer implies
   typedef struct packed {
-    port_e route;
-    flit_t flit;
+    port_e             route;
+    logic              head;
+    logic              tail;
+    logic              poison;
+    logic [FLIT_W-1:0] data;
   } slot_t;
 
   function automatic port_e route_of(node_t dst, logic [1:0] x, logic [1:0] y);
@@ -60,17 +62,45 @@ module fm_router
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic logic [SLOT_W-1:0] next_slot(logic [SLOT_W-1:0] slot);
-    return (slot == SLOT_W'(VC_DEPTH - 1)) ? '0 : slot + 1'b1;
+  // Turns that XY routing can ask for, indexed by input and output port. A
+  // flit that came in on a Y port has finished its X hops, so it goes straight
+  // on, to the local port or to a memory tile on the west port. A flit from
+  // the east cannot go back east.
+  function automatic logic [NUM_PORTS-1:0][NUM_PORTS-1:0] xy_turns();
+    logic [NUM_PORTS-1:0][NUM_PORTS-1:0] turns;
+    turns = '1;
+    turns[PORT_NORTH][PORT_NORTH] = 1'b0;
+    turns[PORT_NORTH][PORT_EAST] = 1'b0;
+    turns[PORT_SOUTH][PORT_SOUTH] = 1'b0;
+    turns[PORT_SOUTH][PORT_EAST] = 1'b0;
+    turns[PORT_EAST][PORT_EAST] = 1'b0;
+    return turns;
+  endfunction
+
+  localparam logic [NUM_PORTS-1:0][NUM_PORTS-1:0] TURNS = xy_turns();
+
+  // Buffer pointers are one-hot, so reading a slot is a plain AND-OR
+  function automatic logic [VC_DEPTH-1:0] next_slot(logic [VC_DEPTH-1:0] slot);
+    return (slot << 1) | (slot >> (VC_DEPTH - 1));
+  endfunction
+
+  function automatic slot_t read_slot(slot_t entries[VC_DEPTH], logic [VC_DEPTH-1:0] slot);
+    slot_t picked;
+    picked = '0;
+    for (int k = 0; k < VC_DEPTH; k++) begin
+      if (slot[k]) picked |= entries[k];
+    end
+    return picked;
   endfunction
 
   logic clk_gated;
   logic active;
 
   // Input buffers
-  slot_t buffer_r[NUM_PORTS][NUM_VCS][VC_DEPTH];
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_W-1:0] write_ptr_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SLOT_W-1:0] read_ptr_r;
+  slot_t [NUM_PORTS-1:0] arrive_slot;
+  slot_t [NUM_PORTS-1:0][NUM_VCS-1:0] front;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] write_ptr_r;
+  logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] read_ptr_r;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] count_r;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][COUNT_W-1:0] count_nxt;
   port_e packet_route_r[NUM_PORTS][NUM_VCS];
@@ -85,9 +115,11 @@ module fm_router
 
   // Traversal stage
   logic [NUM_PORTS-1:0] st_valid_r;
+  logic [NUM_PORTS-1:0][INPUTS-1:0] st_select_r;
   logic [NUM_PORTS-1:0][INPUT_W-1:0] st_input_r;
-  logic [NUM_PORTS-1:0][SLOT_W-1:0] st_slot_r;
-  flit_t [NUM_PORTS-1:0] out_flit_r;
+  flit_t [NUM_PORTS-1:0] switch_flit;
+  logic [NUM_PORTS-1:0] out_valid_r;
+  flit_t [NUM_PORTS-1:0] out_flit;
 
   // Link decode
   logic [NUM_PORTS-1:0][VC_W-1:0] arrive_vc;
@@ -112,7 +144,7 @@ module fm_router
     active = 1'b0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       active |= i_flit[p].valid || (i_credit[p] != '0);
-      active |= (credit_return_r[p] != '0) || st_valid_r[p] || out_flit_r[p].valid;
+      active |= (credit_return_r[p] != '0) || st_valid_r[p] || out_valid_r[p];
       for (int v = 0; v < NUM_VCS; v++) begin
         active |= (count_r[p][v] != '0) || (credit_r[p][v] != COUNT_W'(VC_DEPTH));
       end
@@ -138,27 +170,79 @@ module fm_router
       end else begin
         arrive_route[p] = packet_route_r[p][arrive_vc[p]];
       end
+      arrive_slot[p] = '{
+          route: arrive_route[p],
+          head: i_flit[p].head,
+          tail: i_flit[p].tail,
+          poison: i_flit[p].poison,
+          data: i_flit[p].data
+      };
       for (int v = 0; v < NUM_VCS; v++) begin
         arrive[p][v] = i_flit[p].valid && (arrive_vc[p] == VC_W'(v));
       end
     end
   end
 
-  // Buffer heads, with the link bypass for empty buffers
-  always_comb begin
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
+  // Input VC buffers
+  //
+  // Each VC is a ring of VC_DEPTH entries. The read pointer names the oldest
+  // flit, and a granted flit stays there through its traversal cycle, which
+  // is exactly the cycle in which its credit return bit is set. That bit
+  // therefore moves the read pointer, and while it is set the next flit to
+  // allocate is the one after the read pointer. An empty buffer offers the
+  // link flit instead.
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_input
+    for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+      slot_t entries[VC_DEPTH];
+      logic [VC_DEPTH-1:0] waiting_slot;
+
+      // Allocation reads only the control fields of the waiting flit
+      /* verilator lint_off UNUSEDSIGNAL */
+      slot_t waiting;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign waiting_slot = credit_return_r[p][v] ? next_slot(read_ptr_r[p][v]) : read_ptr_r[p][v];
+      assign waiting = read_slot(entries, waiting_slot);
+      assign front[p][v] = read_slot(entries, read_ptr_r[p][v]);
+
+      always_comb begin
         if (count_r[p][v] != '0) begin
           view_valid[p][v] = 1'b1;
-          view_head[p][v]  = buffer_r[p][v][read_ptr_r[p][v]].flit.head;
-          view_tail[p][v]  = buffer_r[p][v][read_ptr_r[p][v]].flit.tail;
-          view_route[p][v] = buffer_r[p][v][read_ptr_r[p][v]].route;
+          view_head[p][v]  = waiting.head;
+          view_tail[p][v]  = waiting.tail;
+          view_route[p][v] = waiting.route;
         end else begin
           view_valid[p][v] = arrive[p][v];
           view_head[p][v]  = i_flit[p].head;
           view_tail[p][v]  = i_flit[p].tail;
           view_route[p][v] = arrive_route[p];
         end
+      end
+
+      // Entries
+      //
+      // Each entry is written through its own clock gate instead of a hold
+      // multiplexer, which would cost two cells per bit. The gate is the
+      // write enable, so with the test enable high every entry loads the
+      // link flit and the buffer no longer works as a queue. Test mode is
+      // for scan only.
+      for (genvar k = 0; k < VC_DEPTH; k++) begin : g_entry
+        logic  entry_clk;
+        slot_t entry_r;
+
+        fm_clock_gate u_clock_gate (
+            .i_clk    (clk_gated),
+            .i_en     (arrive[p][v] && write_ptr_r[p][v][k]),
+            .i_test_en(i_test_en),
+            .o_clk    (entry_clk)
+        );
+
+        // Contents are not reset
+        always_ff @(posedge entry_clk) begin
+          entry_r <= arrive_slot[p];
+        end
+
+        assign entries[k] = entry_r;
       end
     end
   end
@@ -173,7 +257,7 @@ module fm_router
       for (int v = 0; v < NUM_VCS; v++) begin
         for (int o = 0; o < NUM_PORTS; o++) begin
           if (view_valid[p][v] && (view_route[p][v] == port_e'(o)) && (credit_r[o][v] != '0) &&
-              (!view_head[p][v] || !owned_r[o][v])) begin
+              (!view_head[p][v] || !owned_r[o][v]) && TURNS[p][o]) begin
             request[o][p*NUM_VCS+v] = 1'b1;
           end
         end
@@ -233,12 +317,17 @@ module fm_router
 
   always_ff @(posedge clk_gated) begin
     if (!i_rst_n) begin
-      write_ptr_r <= '0;
-      read_ptr_r <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          write_ptr_r[p][v] <= VC_DEPTH'(1);
+          read_ptr_r[p][v]  <= VC_DEPTH'(1);
+        end
+      end
       count_r <= '0;
       credit_return_r <= '0;
       owned_r <= '0;
       st_valid_r <= '0;
+      st_select_r <= '0;
       for (int o = 0; o < NUM_PORTS; o++) begin
         for (int v = 0; v < NUM_VCS; v++) begin
           credit_r[o][v] <= COUNT_W'(VC_DEPTH);
@@ -249,57 +338,93 @@ module fm_router
       credit_return_r <= credit_return_nxt;
       credit_r <= credit_nxt;
       owned_r <= owned_nxt;
-      st_valid_r <= '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (arrive[p][v]) write_ptr_r[p][v] <= next_slot(write_ptr_r[p][v]);
-          if (input_granted[p*NUM_VCS+v]) read_ptr_r[p][v] <= next_slot(read_ptr_r[p][v]);
-        end
-      end
+      st_select_r <= grant;
       for (int o = 0; o < NUM_PORTS; o++) begin
         st_valid_r[o] <= (grant[o] != '0);
       end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (arrive[p][v]) write_ptr_r[p][v] <= next_slot(write_ptr_r[p][v]);
+          if (credit_return_r[p][v]) read_ptr_r[p][v] <= next_slot(read_ptr_r[p][v]);
+        end
+      end
     end
   end
 
-  // Buffer contents, traversal selects and packet routes are not reset
+  // Packet routes and the encoded traversal input are not reset
   always_ff @(posedge clk_gated) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      if (i_flit[p].valid) begin
-        buffer_r[p][arrive_vc[p]][write_ptr_r[p][arrive_vc[p]]] <= '{
-            route: arrive_route[p],
-            flit: i_flit[p]
-        };
-        if (i_flit[p].head) packet_route_r[p][arrive_vc[p]] <= arrive_route[p];
-      end
+      if (i_flit[p].valid && i_flit[p].head) packet_route_r[p][arrive_vc[p]] <= arrive_route[p];
     end
     for (int o = 0; o < NUM_PORTS; o++) begin
-      if (grant[o] != '0) begin
-        st_input_r[o] <= grant_index[o];
-        st_slot_r[o]  <= read_ptr_r[grant_index[o][INPUT_W-1:VC_W]][grant_index[o][VC_W-1:0]];
-      end
+      if (grant[o] != '0) st_input_r[o] <= grant_index[o];
     end
   end
 
-  // Switch traversal
+  // Switch
   //
-  // The valid bit is written after the whole flit, so reset and the stage
-  // valid decide it.
-  always_ff @(posedge clk_gated) begin
+  // The select is the registered one-hot grant, so each output bit is an
+  // AND-OR over the oldest flits of the input VCs that may turn there.
+  always_comb begin
     for (int o = 0; o < NUM_PORTS; o++) begin
-      if (st_valid_r[o]) begin
-        out_flit_r[o] <= buffer_r[st_input_r[o][INPUT_W-1:VC_W]][st_input_r[o][VC_W-1:0]]
-            [st_slot_r[o]].flit;
+      slot_t picked;
+      picked = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int v = 0; v < NUM_VCS; v++) begin
+          if (TURNS[p][o] && st_select_r[o][p*NUM_VCS+v]) picked |= front[p][v];
+        end
       end
-      if (!i_rst_n) begin
-        out_flit_r[o].valid <= 1'b0;
-      end else begin
-        out_flit_r[o].valid <= st_valid_r[o];
-      end
+      switch_flit[o] = '{
+          valid: 1'b1,
+          vnet: vnet_e'(st_input_r[o][1]),
+          vc: vc_class_e'(st_input_r[o][0]),
+          head: picked.head,
+          tail: picked.tail,
+          poison: picked.poison,
+          data: picked.data
+      };
     end
   end
 
-  assign o_flit   = out_flit_r;
+  // Output registers
+  //
+  // The data of each output register sits behind its own clock gate, opened
+  // by the traversal valid. The data only matters while the valid bit is set,
+  // so test mode may clock it freely.
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output
+    logic  out_clk;
+
+    // The valid bit of the data register is never read
+    /* verilator lint_off UNUSEDSIGNAL */
+    flit_t data_r;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    fm_clock_gate u_clock_gate (
+        .i_clk    (clk_gated),
+        .i_en     (st_valid_r[o]),
+        .i_test_en(i_test_en),
+        .o_clk    (out_clk)
+    );
+
+    always_ff @(posedge out_clk) begin
+      data_r <= switch_flit[o];
+    end
+
+    always_comb begin
+      out_flit[o] = data_r;
+      out_flit[o].valid = out_valid_r[o];
+    end
+  end
+
+  always_ff @(posedge clk_gated) begin
+    if (!i_rst_n) begin
+      out_valid_r <= '0;
+    end else begin
+      out_valid_r <= st_valid_r;
+    end
+  end
+
+  assign o_flit   = out_flit;
   assign o_credit = credit_return_r;
 
 `ifndef SYNTHESIS
@@ -368,12 +493,32 @@ module fm_router
           input_granted[p*NUM_VCS+v] && !view_head[p][v] |->
           owned_r[view_route[p][v]][v] && owner_r[view_route[p][v]][v] == 3'(p));
 
+      // Only XY turns reach the switch
+      a_turn_allowed :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          arrive[p][v] && i_flit[p].head |-> TURNS[p][arrive_route[p]]);
+
       // A packet is routed inside the mesh
       a_route_in_mesh :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           arrive[p][v] && i_flit[p].head |->
           int'(arrive_dst[p].x) < MESH_X && int'(arrive_dst[p].y) < MESH_Y);
     end
+  end
+
+  // The read pointers move on the credit return bit, so it must mark the traversal
+  a_pop_on_traversal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reading == credit_return_r);
+
+  for (genvar o = 0; o < NUM_PORTS; o++) begin : g_output_assert
+    a_select_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        st_select_r[o]
+    ) && (st_valid_r[o] == (st_select_r[o] != '0)));
+
+    a_select_matches_input :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        st_valid_r[o] |-> st_select_r[o][st_input_r[o]]);
   end
 
   // The gated clock never hides link activity

@@ -37,7 +37,24 @@ module tb_mesh_endpoint
   // Destination of a packet for endpoint d, and whether a flit belongs here
   //
   // In the single-router bench the router sits at (1,1) of a 3x3 mesh and
-  // each endpoint stands for everything behind one of its ports.
+  // each endpoint stands for everything behind one of its ports. Sources on
+  // the north and south ports have finished their X hops, so they reach the
+  // west endpoint only as the memory tile of this router.
+  function automatic bit y_source();
+    return SINGLE && (INDEX == 0 || INDEX == 2);
+  endfunction
+
+  // Destinations that XY routing can reach from this endpoint
+  function automatic bit reachable(int d);
+    if (!SINGLE) return 1'b1;
+    case (INDEX)
+      0: return d != 0 && d != 1;
+      1: return d != 1;
+      2: return d != 1 && d != 2;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic node_t node_for(int d);
     node_t node;
     node.ep = EP_CLUSTER;
@@ -56,7 +73,7 @@ module tb_mesh_endpoint
           node.y = 2'd2;
         end
         3: begin
-          if ($urandom_range(2) == 0) begin
+          if (y_source() || $urandom_range(2) == 0) begin
             node.x  = 2'd1;
             node.y  = 2'd1;
             node.ep = EP_MEMTILE;
@@ -144,7 +161,11 @@ module tb_mesh_endpoint
 
   task automatic start_packet(int v);
     int d;
-    d = (i_stream_dst >= 0) ? i_stream_dst : int'($urandom_range(ENDPOINTS - 1));
+    if (i_stream_dst >= 0) begin
+      d = i_stream_dst;
+    end else begin
+      do d = int'($urandom_range(ENDPOINTS - 1)); while (!reachable(d));
+    end
     target[v] = d;
     length[v] = (i_single_flit || v[0]) ? 1 : int'($urandom_range(MAX_FLITS, 1));
     remaining[v] = length[v];

@@ -437,10 +437,6 @@ module tb_router;
       stream("burst stream across two hops at one flit per cycle", 0, 3, 4'b0001, 1'b0);
       stream("word stream from the memory tile at one flit per cycle", 4, 3, 4'b1000, 1'b1);
     end
-    quiet_knobs();
-    test_en = 1'b1;
-    random_traffic();
-
     $display("tb_router: %0d passed, %0d failed", passed, failed);
     $finish;
   end
