@@ -13,6 +13,7 @@ module fm_vector
 
     input logic [1:0] i_cluster_id,
     input logic [1:0] i_core_id,
+    input logic [3:0] i_hart_id,
 
     // Issue queue and completions, to and from the core
     input  logic   i_vq_valid,
@@ -42,7 +43,10 @@ module fm_vector
     input  logic         i_ni_rsp_valid,
     input  ni_word_rsp_t i_ni_rsp,
 
-    output logic o_perf_vstall
+    output logic o_perf_vstall,
+
+    // Verification output, which synthesis may leave unconnected
+    output store_trace_t [LANES-1:0] o_trace_vstore
 );
 
   localparam int NUM_DONE = 5;
@@ -247,8 +251,13 @@ module fm_vector
       .o_ni_req        (o_ni_req),
       .i_ni_req_ready  (i_ni_req_ready),
       .i_ni_rsp_valid  (i_ni_rsp_valid),
-      .i_ni_rsp        (i_ni_rsp)
+      .i_ni_rsp        (i_ni_rsp),
+      .o_trace_vstore  (o_trace_vstore)
   );
+
+  // The hart number only labels the trace records of the harness monitor
+  logic unused_hart_id;
+  assign unused_hart_id = ^i_hart_id;
 
   // Lanes
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -289,6 +298,17 @@ module fm_vector
         o_idle |-> (o_tcdm_req_valid == '0) && !o_ni_req_valid && !o_vdone_valid;
   endproperty
   assert property (p_idle_exact);
+
+  // A trace record stands for a store that a port accepted in the same cycle
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_trace_checks
+    property p_trace_accepted;
+      @(posedge i_clk) disable iff (!i_rst_n)
+          o_trace_vstore[lane].valid |->
+          (o_tcdm_req_valid[lane] && i_tcdm_req_ready[lane] && o_tcdm_req[lane].we) ||
+          (o_ni_req_valid && i_ni_req_ready && o_ni_req.we);
+    endproperty
+    assert property (p_trace_accepted);
+  end
 `endif
 
 endmodule

@@ -301,4 +301,19 @@ package fm_vector_pkg;
     return {{8{bytes[3]}}, {8{bytes[2]}}, {8{bytes[1]}}, {8{bytes[0]}}};
   endfunction
 
+  // Load-store unit batches, response rows and lane queue entries
+  localparam int LSU_ROWS = 4;
+  localparam int LSU_ROW_W = $clog2(LSU_ROWS);
+  localparam int LSU_BATCH_W = 9;
+  localparam int LSU_INDEX_W = 11;
+
+  typedef struct packed {
+    logic [7:0]           element;
+    logic [LSU_ROW_W-1:0] row;
+    logic [31:0]          addr;
+    logic [3:0]           be;
+    logic [31:0]          wdata;
+    logic                 remote;
+  } lsu_entry_t;
+
 endpackage

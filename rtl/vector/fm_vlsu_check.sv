@@ -14,6 +14,8 @@ module fm_vlsu_check
 
     input logic [3:0][ 7:0] i_pmp_cfg,
     input logic [3:0][31:0] i_pmp_addr,
+    // Bits that a NAPOT region ignores, pmpaddr ^ (pmpaddr + 1)
+    input logic [3:0][31:0] i_pmp_span,
     input logic             i_priv_user,
 
     output logic       o_remote,
@@ -49,15 +51,13 @@ module fm_vlsu_check
     pmp_ok = !i_priv_user;
     for (int entry = 0; entry < 4; entry++) begin
       logic hit;
-      logic [31:0] span;
       logic [31:0] lower;
       lower = (entry == 0) ? 32'd0 : i_pmp_addr[(entry+3)%4];
-      span  = i_pmp_addr[entry] ^ (i_pmp_addr[entry] + 1'b1);
       unique case (int'(i_pmp_cfg[entry][4:3]))
         PMP_A_OFF: hit = 1'b0;
         PMP_A_TOR: hit = (word >= lower) && (word < i_pmp_addr[entry]);
         PMP_A_NA4: hit = (word == i_pmp_addr[entry]);
-        default:   hit = ((word ^ i_pmp_addr[entry]) & ~span) == '0;
+        default:   hit = ((word ^ i_pmp_addr[entry]) & ~i_pmp_span[entry]) == '0;
       endcase
       if (hit && !matched) begin
         matched = 1'b1;

@@ -9,5 +9,8 @@ fm_vmul.sv
 fm_nlu.sv
 fm_vlane.sv
 fm_vlsu_check.sv
+fm_vlsu_gen.sv
+fm_vlsu_port.sv
+fm_vlsu_commit.sv
 fm_vlsu.sv
 fm_vector.sv

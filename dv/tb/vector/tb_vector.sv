@@ -47,6 +47,7 @@ module tb_vector;
   logic ni_rsp_valid;
   ni_word_rsp_t ni_rsp;
   logic perf_vstall;
+  store_trace_t [LANES-1:0] trace_vstore;
 
   fm_vector #(
       .LANES     (LANES),
@@ -58,6 +59,7 @@ module tb_vector;
       .i_rst_n               (rst_n),
       .i_cluster_id          (CLUSTER_ID),
       .i_core_id             (2'd2),
+      .i_hart_id             (4'd6),
       .i_vq_valid            (vq_valid),
       .i_vq                  (vq),
       .o_vq_ready            (vq_ready),
@@ -79,7 +81,8 @@ module tb_vector;
       .i_ni_req_ready        (ni_req_ready),
       .i_ni_rsp_valid        (ni_rsp_valid),
       .i_ni_rsp              (ni_rsp),
-      .o_perf_vstall         (perf_vstall)
+      .o_perf_vstall         (perf_vstall),
+      .o_trace_vstore        (trace_vstore)
   );
 
   // Register-file slices seen from outside
@@ -99,6 +102,7 @@ module tb_vector;
   int stall_percent = 20;
   int ni_stall_percent = 30;
   int pending_percent = 10;
+  int error_delay = 0;
   int memory_instructions = 0;
   int retired = 0;
   longint first_request_cycle = -1;
@@ -209,9 +213,10 @@ module tb_vector;
       bit [29:0] word_addr;
       bit [31:0] word;
       word_addr = ni_req.addr[31:2];
-      entry.due = cycle + $urandom_range(3, 40);
       entry.rsp.tag = ni_req.tag;
       entry.rsp.err = model.in_error_window(ni_req.addr) || (model.route(ni_req.addr) != 1);
+      entry.due = cycle + $urandom_range(3, 40);
+      if (entry.rsp.err && error_delay > 0) entry.due = cycle + error_delay;
       word = dut_memory.exists(word_addr) ? dut_memory[word_addr] : 0;
       if (!entry.rsp.err && ni_req.we) begin
         for (int part = 0; part < 4; part++) begin
@@ -229,6 +234,48 @@ module tb_vector;
   end
 
   always @(posedge clk) scalar_store_pending <= ($urandom_range(99) < pending_percent);
+
+  // Store trace: exactly the store requests that the ports accept, each in its
+  // own lane. A network element belongs to lane (element mod LANES).
+  int trace_records = 0;
+  int trace_errors = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        bit expected;
+        bit [31:0] addr;
+        bit [3:0] be;
+        bit [31:0] data;
+        expected = 1'b0;
+        addr = '0;
+        be = '0;
+        data = '0;
+        if (tcdm_req_valid[lane] && tcdm_req_ready[lane] && tcdm_req[lane].we) begin
+          expected = 1'b1;
+          addr = tcdm_req[lane].addr;
+          be = tcdm_req[lane].be;
+          data = tcdm_req[lane].wdata;
+        end
+        if (ni_req_valid && ni_req_ready && ni_req.we && (int'(ni_req.tag) % LANES == lane)) begin
+          expected = 1'b1;
+          addr = ni_req.addr;
+          be = ni_req.be;
+          data = ni_req.wdata;
+        end
+        if (trace_vstore[lane].valid) trace_records++;
+        if (trace_vstore[lane].valid !== expected || (expected && (trace_vstore[lane].addr !== addr ||
+            trace_vstore[lane].be !== be || trace_vstore[lane].data !== data))) begin
+          if (trace_errors < 4) begin
+            $display("FAIL %0t: store trace of lane %0d: valid %0d addr %08x be %b data %08x",
+                     $time, lane, trace_vstore[lane].valid, trace_vstore[lane].addr,
+                     trace_vstore[lane].be, trace_vstore[lane].data);
+          end
+          trace_errors++;
+        end
+      end
+    end
+  end
 
   // Retirements, and a trace of the flow with +trace
   always @(posedge clk) begin
@@ -537,6 +584,11 @@ module tb_vector;
     fill_memory(L2_WINDOW, 32'h1000);
     fill_memory(DRAM_WINDOW, 32'h1000);
     run_all();
+    check(trace_errors == 0, $sformatf(
+          "store trace matches the accepted stores (%0d errors)", trace_errors));
+    if (!$test$plusargs("op=") && !$test$plusargs("restart")) begin
+      check(trace_records > 0, "store trace has records");
+    end
     $display("vector: %0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "vector: failures");
     $finish;

@@ -639,6 +639,128 @@ task automatic run_faults();
   allow_remote = 1'b0;
 endtask
 
+// Element of a register group as the lanes hold it
+function automatic bit [31:0] dut_element(int register, int index, int width);
+  bit [31:0] value;
+  value = 0;
+  for (int part = 0; part < width; part++) begin
+    int offset;
+    int word;
+    offset = index * width + part;
+    word = (offset % VLENB) / 4;
+    value[8*part+:8] = lane_vrf[word%LANES][2*(register+offset/VLENB)+word/LANES][8*(offset%4)+:8];
+  end
+  return value;
+endfunction
+
+// An indexed load that overwrites its own indices gets a late error response
+// at element 2, after element 5 could have been answered. The restart from
+// vstart 2 must leave what an undisturbed load would have written.
+task automatic run_indexed_restart(int data_bytes, bit ordered);
+  int sew_log;
+  int lmul_log;
+  int count;
+  int mismatches;
+  bit [31:0] table_base;
+  bit [31:0] indices[$];
+  bit [31:0] expected[$];
+  tb_entry index_table;
+  vinsn_t v;
+
+  sew_log = $clog2(data_bytes);
+  lmul_log = sew_log - 1;
+  count = vlmax(2, 1);
+  table_base = LOCAL_BASE + 32'h3000;
+  drain();
+
+  // Element 2 in the error window, element 5 in the local memory, the rest in DRAM
+  index_table = new_table(table_base, 4);
+  for (int element = 0; element < count; element++) begin
+    bit [31:0] index;
+    index = 4 * $urandom_range(32'h1FF) + ((data_bytes == 2) ? 2 * $urandom_range(1) : 0);
+    if (element == 2) index = ERROR_BASE - DRAM_WINDOW + 4 * $urandom_range(31);
+    if (element == 5) index = LOCAL_BASE + 32'h1000 + 4 * $urandom_range(255) - DRAM_WINDOW;
+    indices.push_back(index);
+    index_table.values.push_back(index);
+  end
+  push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 1, count, 0, table_base, 0));
+
+  error_delay = 60;
+  v = make(memory_insn(0, ordered ? 3 : 1, 1, 8, 4, 8), sew_log, lmul_log, count, 0, DRAM_WINDOW,
+           0);
+  v.serial = 1'b1;
+  push_insn(v);
+  push_check($sformatf("indexed load over its indices with a late error (%0d-byte data)", data_bytes
+             ));
+  drain();
+  error_delay = 0;
+
+  // The error is gone on the retry, as after a handler has fixed the page
+  for (int element = 0; element < count; element++) begin
+    expected.push_back(model.read_byte_memory(DRAM_WINDOW + indices[element], data_bytes));
+  end
+  model.error_size = 0;
+  v.vstart = VSTART_W'(2);
+  push_insn(v);
+  push_check($sformatf("restart of the indexed load from vstart 2 (%0d-byte data)", data_bytes));
+  drain();
+  model.error_size = ERROR_SIZE;
+
+  mismatches = 0;
+  for (int element = 0; element < count; element++) begin
+    bit [31:0] actual;
+    actual = dut_element(8, element, data_bytes);
+    if (actual != expected[element]) begin
+      if (mismatches < 4) begin
+        $display("  element %0d: dut %08x undisturbed %08x", element, actual, expected[element]);
+      end
+      mismatches++;
+    end
+  end
+  check(mismatches == 0, $sformatf(
+        "restarted indexed load equals an undisturbed one (%0d-byte data)", data_bytes));
+endtask
+
+// Compares whose mask destination is the first register of a source group, or v0
+function automatic void run_compare_overlap();
+  int count;
+  count = 0;
+  for (int sew_log = 0; sew_log < 3; sew_log++) begin
+    for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+      for (int masked = 0; masked < 2; masked++) begin
+        int regs[3];
+        int vd;
+        int vs1;
+        int vl;
+        int vstart;
+        bit [5:0] funct6;
+        bit [2:0] funct3;
+        bit [31:0] insn;
+        pick_groups(1 << lmul_log, masked[0], 3, regs);
+        funct6 = 6'b011000 + 6'($urandom_range(7));
+        funct3 = (funct6 >= 6'b011110) ? OPIVX : OPIVV;
+        vs1 = regs[2];
+        unique case (count % 4)
+          0: vd = regs[1];
+          1: vd = (funct3 == OPIVV) ? regs[2] : regs[1];
+          2: vd = masked ? 0 : regs[1];
+          default: begin
+            vd  = regs[1];
+            vs1 = regs[1];
+          end
+        endcase
+        vl = ($urandom_range(3) == 0) ? $urandom_range(vlmax(sew_log, lmul_log)) :
+            vlmax(sew_log, lmul_log);
+        vstart = (vl > 0 && $urandom_range(2) == 0) ? $urandom_range(vl - 1) : 0;
+        insn = opv(funct6, !masked[0], regs[1], vs1, funct3, vd);
+        push_insn(make(insn, sew_log, lmul_log, vl, vstart, $urandom(), 0));
+        count++;
+        if (count % 8 == 0) push_check($sformatf("overlapping compares, step %0d", count));
+      end
+    end
+  end
+endfunction
+
 // Reset in the middle of traffic, then a load in the first cycle after it
 task automatic run_reset();
   drain();
@@ -667,6 +789,15 @@ task automatic run_all();
     drain();
     return;
   end
+  if ($test$plusargs("restart")) begin
+    run_compare_overlap();
+    for (int data_bytes = 2; data_bytes <= 4; data_bytes += 2) begin
+      run_indexed_restart(data_bytes, 1'b0);
+      run_indexed_restart(data_bytes, 1'b1);
+    end
+    drain();
+    return;
+  end
   run_sweep();
   if ($test$plusargs("sweep")) begin
     drain();
@@ -685,6 +816,11 @@ task automatic run_all();
   drain();
   stall_percent = 20;
   run_faults();
+  run_compare_overlap();
+  for (int data_bytes = 2; data_bytes <= 4; data_bytes += 2) begin
+    run_indexed_restart(data_bytes, 1'b0);
+    run_indexed_restart(data_bytes, 1'b1);
+  end
   run_dot_rate();
   stall_percent = 0;
   ni_stall_percent = 0;

@@ -1,0 +1,302 @@
+// Response rows and register-file writes of the vector load-store unit
+//
+// Each batch owns one of four rows from the time it is offered to the port
+// queues until it commits. Responses fill the row by port for shared memory
+// and by element tag for the network interface, and rows commit strictly in
+// batch order, so the write front that chaining sees only covers a completed
+// prefix. The first error response of a serialized instruction stops the
+// commit at its element.
+module fm_vlsu_commit
+  import fm_pkg::*;
+  import fm_vector_pkg::*;
+#(
+    parameter int LANES = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Instruction context
+    input logic [    SB_ID_W-1:0] i_id,
+    input logic [            4:0] i_vd,
+    input logic [    GROUP_W-1:0] i_group_first,
+    input logic                   i_store,
+    input logic                   i_serial,
+    input logic [            1:0] i_size_log,
+    input logic                   i_word_mode,
+    input logic [            1:0] i_offset,
+    input logic [LSU_BATCH_W-1:0] i_batch_first,
+    input logic [LSU_BATCH_W-1:0] i_batch_end,
+    input logic [            2:0] i_window,
+
+    input logic i_start,
+    input logic i_run,
+    input logic i_flush,
+
+    // Row allocation when a batch enters the port queues
+    input  logic                            i_allocate,
+    input  logic       [LSU_ROW_W-1:0]      i_row,
+    input  logic       [    LANES-1:0]      i_push,
+    input  lsu_entry_t [    LANES-1:0]      i_entry,
+    input  logic       [    LANES-1:0][3:0] i_bytes,
+    output logic                            o_row_free,
+    output logic                            o_empty,
+
+    input logic         [LANES-1:0]                i_tcdm_rsp_valid,
+    input logic         [LANES-1:0][LSU_ROW_W-1:0] i_tcdm_rsp_row,
+    input tcdm_rsp_t    [LANES-1:0]                i_tcdm_rsp,
+    input logic                                    i_ni_rsp_valid,
+    input ni_word_rsp_t                            i_ni_rsp,
+
+    output logic o_commit,
+    output logic o_abort,
+    output logic o_error_pending,
+    output logic [VSTART_W-1:0] o_error_index,
+    output logic [31:0] o_error_tval,
+
+    output vrf_write_t       [LANES-1:0] o_write,
+    output sb_write_update_t             o_write_update
+);
+
+  localparam int LANE_W = $clog2(LANES);
+  localparam int GROUP_BYTES_W = $clog2(4 * LANES);
+  localparam int ROWS = LSU_ROWS;
+  localparam int ROW_W = LSU_ROW_W;
+  localparam int BATCH_W = LSU_BATCH_W;
+  localparam int INDEX_W = LSU_INDEX_W;
+
+  logic load;
+
+  assign load = !i_store;
+
+  // Rows
+  logic [ROWS-1:0] row_allocated_r;
+  logic [ROW_W:0] rows_in_use_r;
+  logic [ROWS-1:0][LANES-1:0] expected_r;
+  logic [ROWS-1:0][LANES-1:0] arrived_r;
+  logic [ROWS-1:0][LANES-1:0] error_r;
+  logic [ROWS-1:0][LANES-1:0][31:0] rdata_r;
+  logic [ROWS-1:0][LANES-1:0][31:0] row_addr_r;
+  logic [ROWS-1:0][LANES-1:0][3:0] row_bytes_r;
+
+  logic [BATCH_W-1:0] commit_batch_r;
+  logic [ROW_W-1:0] commit_row;
+  logic [ROW_W-1:0] alloc_row;
+  logic row_complete;
+  logic allocate;
+  logic [ROW_W-1:0] ni_row;
+  logic [LANE_W-1:0] ni_slot;
+
+  assign commit_row = ROW_W'(commit_batch_r);
+  assign alloc_row = i_row;
+  assign row_complete = row_allocated_r[commit_row] &&
+      ((expected_r[commit_row] & ~arrived_r[commit_row]) == '0);
+  assign o_commit = i_run && row_complete;
+  assign allocate = i_allocate && !o_abort;
+  assign ni_row = ROW_W'(i_ni_rsp.tag >> LANE_W);
+  assign ni_slot = LANE_W'(i_ni_rsp.tag);
+  assign o_row_free = (rows_in_use_r < (ROW_W + 1)'(i_window));
+  assign o_empty = (rows_in_use_r == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_allocated_r <= '0;
+      rows_in_use_r   <= '0;
+    end else begin
+      if (i_start) begin
+        row_allocated_r <= '0;
+        rows_in_use_r   <= '0;
+      end else begin
+        if (o_commit) row_allocated_r[commit_row] <= 1'b0;
+        if (allocate) row_allocated_r[alloc_row] <= 1'b1;
+        rows_in_use_r <= rows_in_use_r + (ROW_W + 1)'(allocate) - (ROW_W + 1)'(o_commit);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (allocate) begin
+      expected_r[alloc_row] <= i_push;
+      arrived_r[alloc_row] <= '0;
+      error_r[alloc_row] <= '0;
+      row_bytes_r[alloc_row] <= i_bytes;
+      for (int lane = 0; lane < LANES; lane++) begin
+        row_addr_r[alloc_row][lane] <= i_entry[lane].addr;
+      end
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (i_tcdm_rsp_valid[lane]) begin
+        arrived_r[i_tcdm_rsp_row[lane]][lane] <= 1'b1;
+        error_r[i_tcdm_rsp_row[lane]][lane]   <= i_tcdm_rsp[lane].err;
+        rdata_r[i_tcdm_rsp_row[lane]][lane]   <= i_tcdm_rsp[lane].rdata;
+      end
+    end
+    if (i_ni_rsp_valid) begin
+      arrived_r[ni_row][ni_slot] <= 1'b1;
+      error_r[ni_row][ni_slot]   <= i_ni_rsp.err;
+      rdata_r[ni_row][ni_slot]   <= i_ni_rsp.rdata;
+    end
+  end
+
+  // First error of the committing row, serialized instructions only
+  logic error_found;
+  logic [LANE_W-1:0] error_lane;
+
+  always_comb begin
+    error_found = 1'b0;
+    error_lane  = '0;
+    for (int lane = LANES - 1; lane >= 0; lane--) begin
+      if (i_serial && expected_r[commit_row][lane] && error_r[commit_row][lane]) begin
+        error_found = 1'b1;
+        error_lane  = LANE_W'(lane);
+      end
+    end
+  end
+
+  assign o_abort = o_commit && error_found;
+  assign o_error_index = VSTART_W'((INDEX_W'(commit_batch_r) << LANE_W) + INDEX_W'(error_lane));
+  assign o_error_tval = row_addr_r[commit_row][error_lane];
+
+  // An error response stops a serialized store before anything after it is sent
+  always_comb begin
+    o_error_pending = 1'b0;
+    for (int row = 0; row < ROWS; row++) begin
+      if (row_allocated_r[row] && ((error_r[row] & expected_r[row] & arrived_r[row]) != '0)) begin
+        o_error_pending = 1'b1;
+      end
+    end
+  end
+
+  // Register-file writes of loads. In word mode with an unaligned base a
+  // group takes bytes from two rows, so it is written one commit late and the
+  // last one in a flush cycle.
+  vrf_write_t [LANES-1:0] write;
+  sb_write_update_t write_update;
+  logic [LANES-1:0][31:0] previous_row_r;
+  logic [LANES-1:0][3:0] previous_bytes_r;
+  logic [BATCH_W-1:0] write_group;
+  logic write_group_valid;
+
+  always_comb begin
+    logic [31:0] high_word;
+    logic [INDEX_W-1:0] element;
+    logic [GROUP_BYTES_W-1:0] data_byte;
+    logic [31:0] value;
+    logic [3:0] size_mask;
+    high_word = '0;
+    element = '0;
+    data_byte = '0;
+    value = '0;
+    size_mask = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      write[lane] = '0;
+    end
+    write_group = commit_batch_r;
+    write_group_valid = 1'b0;
+
+    if (i_flush) begin
+      write_group = i_batch_end - 1'b1;
+      write_group_valid = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        high_word = (lane == LANES - 1) ? 32'd0 : previous_row_r[lane+1];
+        write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(i_offset)));
+        write[lane].bits = expand_bytes(previous_bytes_r[lane]);
+      end
+    end else if (o_commit && load && i_word_mode) begin
+      if (i_offset == '0) begin
+        write_group_valid = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          write[lane].data = rdata_r[commit_row][lane];
+          write[lane].bits = expand_bytes(row_bytes_r[commit_row][lane]);
+        end
+      end else if (commit_batch_r != i_batch_first) begin
+        write_group = commit_batch_r - 1'b1;
+        write_group_valid = 1'b1;
+        for (int lane = 0; lane < LANES; lane++) begin
+          high_word = (lane == LANES - 1) ? rdata_r[commit_row][0] : previous_row_r[lane+1];
+          write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(i_offset)));
+          write[lane].bits = expand_bytes(previous_bytes_r[lane]);
+        end
+      end
+    end else if (o_commit && load) begin
+      write_group = BATCH_W'(commit_batch_r >> (2'd2 - i_size_log));
+      write_group_valid = 1'b1;
+      for (int slot = 0; slot < LANES; slot++) begin
+        element = (INDEX_W'(commit_batch_r) << LANE_W) + INDEX_W'(slot);
+        data_byte = GROUP_BYTES_W'(element << i_size_log);
+        size_mask = 4'((5'd1 << (5'd1 << i_size_log)) - 1'b1);
+        value = (rdata_r[commit_row][slot] >> (8 * int'(row_addr_r[commit_row][slot][1:0]))) &
+            expand_bytes(size_mask);
+        if (expected_r[commit_row][slot] && (!error_found || LANE_W'(slot) < error_lane)) begin
+          write[data_byte>>2].data |= value << (8 * int'(data_byte[1:0]));
+          write[data_byte>>2].bits |= expand_bytes(size_mask << data_byte[1:0]);
+        end
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      write[lane].addr = VADDR_W'(word_range(i_vd, GROUP_W'(write_group), 1).lo);
+    end
+  end
+
+  // Chaining: the write front follows the committed prefix
+  always_comb begin
+    logic [VFRONT_W-1:0] floor_front;
+    logic [VFRONT_W-1:0] front;
+    floor_front = word_range(i_vd, i_group_first, 0).lo;
+    front = word_range(i_vd, GROUP_W'(write_group + 1'b1), 0).lo;
+    if (!i_word_mode) begin
+      front = word_range(i_vd, GROUP_W'((commit_batch_r + 1'b1) >> (2'd2 - i_size_log)), 0).lo;
+    end
+    write_update = '0;
+    write_update.valid = write_group_valid && load && (front > floor_front) && !o_abort;
+    write_update.id = i_id;
+    write_update.front = front;
+  end
+
+  // The writes and the front that chaining sees leave through one register
+  // stage together, which keeps the commit logic off the lanes' write decode.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_write <= '0;
+      o_write_update <= '0;
+    end else begin
+      o_write <= write;
+      o_write_update <= write_update;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) commit_batch_r <= i_batch_first;
+    if (o_commit) begin
+      commit_batch_r   <= commit_batch_r + 1'b1;
+      previous_row_r   <= rdata_r[commit_row];
+      previous_bytes_r <= row_bytes_r[commit_row];
+    end
+  end
+
+`ifndef SYNTHESIS
+  property p_ni_response_row;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_ni_rsp_valid && i_run |-> row_allocated_r[ni_row] && expected_r[ni_row][ni_slot];
+  endproperty
+  assert property (p_ni_response_row);
+
+  property p_rows_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) rows_in_use_r <= (ROW_W + 1)'(ROWS);
+  endproperty
+  assert property (p_rows_bounded);
+
+  property p_allocate_free_row;
+    @(posedge i_clk) disable iff (!i_rst_n) allocate |-> !row_allocated_r[alloc_row];
+  endproperty
+  assert property (p_allocate_free_row);
+
+  property p_rows_counted;
+    @(posedge i_clk) disable iff (!i_rst_n) rows_in_use_r == (ROW_W + 1)'($countones(
+        row_allocated_r
+    ));
+  endproperty
+  assert property (p_rows_counted);
+`endif
+
+endmodule
