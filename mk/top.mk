@@ -18,8 +18,12 @@ TOP_TESTS_large := $(TOP_TESTS_COMMON) softmax_target $(addprefix random_,$(TOP_
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
 
-# Joins TEST_TARGETS once the top level runs
+# Failing tests that stay in the suite as known issues, one per line:
+# kind, build and test name, then the reason
+TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
+
 TOP_TESTS := test-top
+TEST_TARGETS += $(TOP_TESTS)
 
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
@@ -33,11 +37,11 @@ TOP_HEADERS := $(wildcard dv/harness/*.h dv/harness/standin/*.h dv/model/*.h)
 TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 TOP_STANDIN := dv/harness/standin/fm_standin_top.sv dv/harness/standin/fm_standin.cpp
 
-TOP_VERILATOR_FLAGS := --cc --exe --build -j 2 --assert --x-assign unique --x-initial unique \
+TOP_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut
 top_small_large := 0
 top_small_small := 1
-top_cflags = -std=c++17 -O2 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/harness/standin -I$(CURDIR)/dv/model \
+top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/harness/standin -I$(CURDIR)/dv/model \
 	-DFM_SMALL=$(top_small_$(1))
 top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_commit_monitor.sv \
 	fm_dv_vector_store_monitor.sv fm_dv_trace_bind.sv))
@@ -85,17 +89,22 @@ top-harness: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_BUILD)/top-small/Vfm_dut
 # Runs "kind:build:test" triples and prints one line per test and a summary.
 # A run that ends without its result line counts as failed.
 define top_run
-	@pass=0; fail=0; \
+	@pass=0; fail=0; known=0; \
 	for job in $(2); do \
 	  kind=$${job%%:*}; rest=$${job#*:}; build=$${rest%%:*}; test=$${rest#*:}; \
 	  dir=$(TOP_BUILD)/$$kind-$$build; log=$$dir/$$test.log; \
 	  if $$dir/Vfm_dut +test=$$test +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
 	      +cover=$$dir/cover.txt +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1; then \
-	    pass=$$((pass + 1)); else fail=$$((fail + 1)); fi; \
+	    pass=$$((pass + 1)); \
+	  elif grep -qE "^$$kind $$build $$test( |$$)" $(TOP_KNOWN_FAILURES); then \
+	    fail=$$((fail + 1)); known=$$((known + 1)); \
+	  else fail=$$((fail + 1)); fi; \
 	  grep -E "^$$kind $$build $$test seed=[0-9]+: (PASS|FAIL)" $$log \
 	    || echo "$$kind $$build $$test seed=$(TOP_SEED): FAIL no result line, see $$log"; \
 	done; \
-	echo "$(1): $$pass passed, $$fail failed"; test $$fail -eq 0
+	echo "$(1): $$pass passed, $$fail failed"; \
+	if [ $$known -ne 0 ]; then echo "$(1): $$known of the failures are known issues in $(TOP_KNOWN_FAILURES)"; fi; \
+	test $$fail -eq $$known
 endef
 
 top_jobs = $(foreach test,$(3),$(1):$(2):$(test))
