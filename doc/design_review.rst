@@ -29,7 +29,7 @@ list in the README repeats every row that is not yet covered.
        network interface picks its shared-memory port by address.
      - ``make test-memtile`` (store, store, load to one DRAM word with IDs
        completed out of order); top-level remote case in ``make test``
-     - open
+     - passes (``make test-memtile``, top ``ordering``)
    * - DR-2
      - A chained ``vse32`` and a later ``vle32`` of one hart to one word:
        a lane of the load is granted before the lane of the store.
@@ -39,7 +39,7 @@ list in the README repeats every row that is not yet covered.
        granted.
      - ``make test-vector`` (store then load and load then store under bank
        contention)
-     - open
+     - passes
    * - DR-3
      - Remote vector load responses return out of order and would be
        written in arrival order with the chaining count advanced.
@@ -49,7 +49,7 @@ list in the README repeats every row that is not yet covered.
        contiguous completed prefix.
      - ``make test-vector`` (out-of-order network responses chained into an
        ALU instruction)
-     - open
+     - passes in the unit test. A remote gather at the top level is open.
    * - DR-4
      - A 256-element softmax sum formed at 16 bits overflows, and small
        terms round to zero.
@@ -58,7 +58,7 @@ list in the README repeats every row that is not yet covered.
        takes a 32-bit scalar.
      - ``make test-nlu-accuracy`` (all-equal row and one-dominant row
        against float64)
-     - open
+     - passes (also top ``softmax_equal`` and ``softmax_dominant``)
    * - DR-5
      - A barrier arrival store overtakes the hart's own queued vector
        stores, so a released core reads a stale tile.
@@ -66,7 +66,7 @@ list in the README repeats every row that is not yet covered.
      - FENCE waits for the hart's vector memory instructions and posted
        stores. Software puts a FENCE before the arrival.
      - Top-level four-core tile exchange in ``make test``
-     - open
+     - passes (top ``tiles``)
    * - DR-6
      - A router gated while it is owed credits never counts the returning
        credit, and the VC stalls for good.
@@ -75,7 +75,7 @@ list in the README repeats every row that is not yet covered.
        while owed a credit or while a credit arrives.
      - ``make test-router`` (isolated single-flit packets with gating) and
        the credit-conservation assertion
-     - open
+     - passes, and the credit proof of ``make formal`` holds
    * - DR-7
      - A cluster reset in mid-burst leaves a packet without its tail, a cut
        off remote read is never answered, and a stale refill matches a new
@@ -85,7 +85,7 @@ list in the README repeats every row that is not yet covered.
        requests with error responses, and discards stale responses by epoch
        and by counting (see R-3).
      - Top-level ``ndmreset`` cases in ``make test``
-     - open
+     - unit level passes (``make test-memtile``). The top-level ``ndmreset`` cases are open.
    * - DR-8
      - ``vlse32`` with base ``0x1000_0000``, stride 2, vl 3 passes a
        first-and-last check with a misaligned middle element. A stride of
@@ -96,7 +96,7 @@ list in the README repeats every row that is not yet covered.
        and one PMP region. Everything else is serialized, and an error
        response is a fault of its element.
      - ``make test-core`` (three directed traps with vstart checked)
-     - open
+     - passes
    * - DR-9
      - The Q-channel drain waits for wait loads that only a wake completes,
        a wake during the drain is lost on deny, and a halt of a core at a
@@ -105,7 +105,7 @@ list in the README repeats every row that is not yet covered.
      - Wait loads do not count for the drain, event status is sticky, and a
        halt request or enabled interrupt cancels a wait load.
      - ``make test-ebp`` (wait cancel); Q-channel cases in ``make test``
-     - open
+     - wait cancel passes (``make test-ebp``) and top ``qchannel_deny_event`` passes. A halt of a waiting core at the top level is open.
    * - DR-10
      - A cluster held in reset with its clocks gated never sees the
        synchronous reset and resumes from its old state.
@@ -113,7 +113,7 @@ list in the README repeats every row that is not yet covered.
      - The reset is asserted with clocks running before they are gated, and
        clocks run a cycle before the reset is released.
      - Top-level stop, rewrite boot code, restart in ``make test``
-     - open
+     - passes (top ``qchannel_stop``)
    * - DR-11
      - The strided range check in one stage needs a 16x16 multiply and a
        32-bit compare in 2.5 ns.
@@ -121,33 +121,33 @@ list in the README repeats every row that is not yet covered.
      - The product goes through the core's multiplier in execute, the
        compares are in the memory stage, the decision at write-back.
      - ``make synth`` timing of the core
-     - open
+     - ``make synth SYN_TOP=fm_core`` meets 2500 ps before placement. Layout is open.
    * - DR-12
      - The small build cannot reach the softmax cycle target.
      - minor
      - The targets are held on the large build. The small build's figures
        are reported.
      - Softmax measurement on the large build in ``make test``
-     - open
+     - open: the top-level ``softmax_target`` takes 309 cycles. The vector unit alone takes 234 (``make test-vector``).
    * - DR-13
      - Always-on activity counters use most of the gating allowance.
      - minor
      - Each counter is clocked by its own unit's enable.
      - Gating measurement in ``make test``
-     - open
+     - open: clock gates are not yet applied in the cluster
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor
      - The kernel reuses B across eight rows with eight accumulators.
      - GEMM measurement in ``make test``
-     - open
+     - open: no GEMM program yet
    * - DR-15
      - Both ways' tags in one RAM word let one refill rewrite the other
        way's tag.
      - minor
      - Tags are flops, one array per way.
      - ``make test-icache`` (two cores missing into one set)
-     - open
+     - passes
    * - DR-16
      - ``vse32 (a0); lw (a0)`` with the store in write-back while the load
        is in the memory stage.
@@ -155,14 +155,14 @@ list in the README repeats every row that is not yet covered.
      - The overlap check covers vector memory instructions from the memory
        stage on.
      - ``make test-core`` (the sequence back to back)
-     - open
+     - passes
    * - DR-17
      - A 16-beat read response is 17 flits, so DMA reads reach 16/17 of
        the AXI rate.
      - minor
      - None needed. No target depends on it.
      - DMA throughput measurement in ``make test``
-     - open
+     - passes in the unit test (``make test-dma``: 16.0 bytes per cycle from DRAM, 15.1 to DRAM)
    * - R-1
      - ``vsoxei32`` with equal indices: lanes 0 and 1 meet on one bank,
        the arbiter favours lane 1, and element 0 is written last.
@@ -170,7 +170,7 @@ list in the README repeats every row that is not yet covered.
      - Ordered indexed stores issue an element only after every earlier
        element has been granted.
      - ``make test-vector`` (ordered indexed store with equal indices)
-     - open
+     - passes
    * - R-2
      - A core in WFI with vector work still queued, or with a posted store
        whose error arrives during the drain, is stopped by the Q-channel.
@@ -179,7 +179,7 @@ list in the README repeats every row that is not yet covered.
        any wake cause, interrupts and halt requests included, turns the
        answer into a deny.
      - Q-channel cases in ``make test``
-     - open
+     - unit level passes (``make test-ebp``). A top-level case with queued vector work is open.
    * - R-3
      - Two quick cluster resets flip the epoch bit back, so a refill from
        before the first reset matches a new request.
@@ -189,7 +189,7 @@ list in the README repeats every row that is not yet covered.
        absorbed.
      - ``make model`` (mesh protocol model) and a top-level double
        ``ndmreset`` case in ``make test``
-     - open
+     - the model passes and finds the counterexample without the hold (``make model``, ``make model-counterexample``), and ``make test-memtile`` holds the reset until stale responses are absorbed. The top-level double ``ndmreset`` case is open.
    * - R-4
      - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
        was written: the restart uses element 5's data as its index.

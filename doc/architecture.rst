@@ -1,0 +1,1579 @@
+Fumitory-MCC architecture
+=========================
+
+Fumitory-MCC runs the layers of a vision transformer on a battery. The
+heavy work is INT8 matrix products and three non-linear functions
+(softmax, LayerNorm and GELU), so we built it as clusters of small RV32
+cores, each driving a four-lane vector unit with a dot-product pipe and a
+division-free non-linear unit. The cores of a cluster share a banked
+memory, the clusters and the memory tile talk over a 2x2 mesh, and the
+memory tile holds the L2 scratchpad and the AXI4 port to DRAM. Everything
+runs on one 400 MHz clock.
+
+.. code-block:: text
+
+               APB (host)                       Q-channel x C, IRQ x C
+                   |                                     |
+           +-------+--------+                            |
+           | fm_apb_regs    |                            |
+           +-------+--------+                            |
+                   |                                     |
+     AXI4 <-- [fm_memtile: NI, L2, AXI bridge] --W-- R(0,0) ---- R(1,0)
+                                                      |  cluster 0  |  cluster 1
+                                                    R(0,1) ---- R(1,1)
+                                                       cluster 2     cluster 3
+
+     fm_cluster = 4 x (fm_core + fm_vector: sequencer, 4 x (lane + NLU), VLSU)
+                + fm_tcdm (32 banks, round-robin crossbar)
+                + fm_icache (8 KiB two-way, four-line L0 per core)
+                + fm_dma + fm_ebp (events, barriers, power) + fm_ni
+
+The interface specification gives what software and the SoC see. This
+document explains how the pieces work inside, for a colleague who will
+change them.
+
+Clusters
+--------
+
+A cluster has four cores, each with its own vector unit. The cores fetch
+through a shared 8 KiB instruction cache, which is refilled from L2 or
+DRAM over the mesh. Each core has a four-line L0 in front of it, so a
+loop runs from flops and the shared cache sees one lookup per cycle at
+most.
+
+All data the kernels touch lives in the cluster's shared memory (TCDM).
+It is interleaved word by word over 32 banks, so four lanes of four cores
+mostly hit different banks. A round-robin crossbar connects 28 ports: one
+scalar port per core, one port per lane, four for the DMA and four for the
+network interface. A request granted in cycle ``t`` is answered in
+``t + 2``. Because responses cannot be pushed back, every master issues
+only what it can take back.
+
+The DMA moves tiles between DRAM, L2 and any cluster's shared memory in
+bursts of up to 16 beats, with up to 16 bursts in flight through a 4 KiB
+staging buffer. Cores program it through the peripheral window and wait
+for its completion event.
+
+The event, barrier and power unit (EBP) is where cores sleep. A core waits
+by loading from ``EVT_WAIT``, and the load simply is not answered until an
+event it has enabled arrives. In the meantime the core's clock is gated.
+The EBP also owns the clock enables of the other units and the cluster's
+Q-channel.
+
+Scalar core
+-----------
+
+``fm_core`` is a five-stage RV32IMC pipeline (fetch, decode, execute,
+memory, write-back) with Zicsr, Zifencei, the A encodings, machine and user
+modes and four PMP regions. It also checks every vector instruction for
+legality and hands the legal ones to the vector unit through a four-entry
+queue at write-back.
+
+The pipeline is split over a few files. ``fm_core`` holds decode, the
+pipeline registers, the run state and the CSR unit, and it instantiates one
+module per remaining stage.
+
+.. list-table:: Core files
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fm_core_fetch``
+     - Fetch buffer, compressed realignment, fetch protection checks
+   * - ``fm_core_hazard``
+     - Decode-stage operand bypass and interlocks
+   * - ``fm_core_execute``
+     - ALU, branch resolution, multiplier and divider, vset, vector ranges
+   * - ``fm_core_memory``
+     - Issue rules, vector range table, LSU, parked blocking responses
+   * - ``fm_core_writeback``
+     - Retirement, traps, debug entry, vector issue queue
+   * - ``fm_core_csr``
+     - CSRs, PMP registers, counters
+   * - ``fm_core_trace``
+     - Commit and store trace outputs
+
+Execute, memory and write-back move together. If any of them stalls, all
+three hold, so an instruction that was told in decode to forward from the
+memory or write-back register finds its producer there for as long as it
+waits. The one exception is write-back, which may retire in place while the
+stages behind it wait. It then keeps its result register, so forwarding
+still works. Decode stalls an instruction only when a source is not ready:
+a load, CSR read or vector scalar result that has not reached its
+register-file write, or a multiply that is still in execute.
+
+.. list-table:: Where results become available
+   :header-rows: 1
+
+   * - Instruction
+     - Available from
+   * - ALU, jumps, divide, vset
+     - end of execute (forwarded from the memory register)
+   * - Multiply
+     - end of memory (the last add is done there)
+   * - Local shared-memory load, AMO, LR, SC
+     - the load-return write port, two cycles after the request is accepted
+   * - Other loads, CSR reads, ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
+     - the write-back write port
+
+Fetch and branches
+~~~~~~~~~~~~~~~~~~
+
+Fetch keeps four aligned words ahead of decode and issues a request only
+while the buffer has room for every outstanding response, because the cache
+cannot be pushed back. The aligner cuts 16- and 32-bit instructions out of
+the two oldest words, so a 32-bit instruction may straddle a word or a
+32-byte line. A 64-entry table of two-bit counters, indexed by PC bits 6:1,
+predicts conditional branches in decode, and decode also redirects every
+JAL. JALR and mispredicted branches redirect from execute.
+
+A redirect empties the fetch buffer at once. In the next cycle the core
+raises ``o_fetch_kill`` together with the first request of the new path.
+The cache must drop every request it accepted before that cycle, and the
+core ignores a response shown in the kill cycle. A predicted-taken branch
+costs two bubbles and a mispredict three.
+
+Fetch checks each word against the map and the PMP before it asks for it.
+A word that may not be fetched becomes a faulting entry once the earlier
+responses are in, and fetch stops until the next redirect.
+
+Memory stage and the data port
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The memory stage checks alignment, the address map and the PMP, then
+issues. Local shared-memory loads and AMOs do not block: they retire at
+write-back and their data arrives through the second register-file port, with a
+scoreboard that holds back any instruction reading or writing their
+destination. Loads from anywhere else, and every peripheral access, block
+write-back until their response, so an error response gives a precise
+access fault. Stores to L2, DRAM and remote shared memory are posted and
+counted until ``i_posted_ack``.
+
+Nothing younger than the write-back instruction reaches the data port while
+that instruction may still trap or redirect (an exception, a blocking
+access, a CSR instruction, MRET, FENCE, FENCE.I, an interrupt or halt
+bubble, or a vector instruction that may still fail its vstart check). This
+is a registered condition, so ``o_dmem_valid`` never depends on a response.
+
+Traps, interrupts and debug
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Exceptions travel with their instruction and are taken at write-back.
+Interrupts and halt requests are turned into a bubble that enters execute
+in front of the next instruction, carrying that instruction's PC. When the
+bubble reaches write-back we check again that the interrupt is still
+pending and enabled, and otherwise drop it, so a CSR write that disables
+interrupts in between is honoured. A blocking load that waits at write-back
+raises ``o_dmem_cancel`` while an enabled interrupt is pending or a halt is
+requested. A cancelled response traps or halts at the load, which then runs
+again.
+
+Single step arms after resume. The first instruction that enters execute is
+followed by a halt bubble, and if that instruction traps, the hart halts at
+the first instruction of the handler.
+
+Vector instructions
+~~~~~~~~~~~~~~~~~~~
+
+Decode checks vector encodings against the subset of the interface
+specification with the vtype of any older vset still in the pipe. A vector
+instruction waits one cycle in decode if a vset is in execute. vset itself
+executes in execute and commits vl and vtype at write-back.
+
+For unit-stride and strided accesses, execute forms the byte range. The
+strided offset ``(vl - 1) * stride`` takes two products in the multiplier
+and one more cycle. The memory stage checks that the range lies in the
+local shared memory and in one PMP region, and write-back decides. An
+access with an aligned base, a stride that is a multiple of the element
+size, no 32-bit overflow and a range that passes these checks is queued and
+retired at once. Every other vector memory access, indexed and remote ones
+included, is marked serial. The core then waits at write-back for
+``i_vdone`` and traps with vstart set to the faulting index if the vector
+unit reports a fault.
+
+The ranges of queued vector memory instructions stay in an eight-entry
+table until ``i_vmem_retire``, and a scalar access that overlaps one of
+them, or the vector instruction in write-back, waits in the memory stage.
+For example, ``vse32.v v8, (a0)`` followed by ``lw a1, 0(a0)`` holds the
+load until the vector unit retires the store.
+
+.. list-table:: Core interface rules assumed from the other units
+   :header-rows: 1
+
+   * - Signal
+     - Rule
+   * - ``o_fetch_kill``
+     - The cache drops every request accepted before the kill cycle.
+   * - ``i_posted_ack``, ``i_posted_err``
+     - One acknowledge per posted store. An error is flagged in the cycle of its acknowledge.
+   * - ``i_vmem_retire``
+     - One pulse per vector memory instruction, in order, serial or not, faulting or not.
+   * - ``i_vdone_valid``
+     - Only for serial and scalar-returning instructions, one at a time.
+   * - ``i_dbg_reg_valid``
+     - A one-cycle request while halted, answered by ``o_dbg_reg_done`` in the next cycle.
+   * - Non-blocking responses
+     - A local shared-memory response never carries ``err`` or ``cancelled``.
+
+Trace outputs
+~~~~~~~~~~~~~
+
+The core has two outputs for lockstep checking, ``o_trace_commit``
+(``commit_trace_t``) and ``o_trace_store`` (``store_trace_t``). They are
+registered, carry nothing back into the pipeline except one hold signal,
+and can be left unconnected in synthesis.
+
+``o_trace_commit`` gives one record per retired or trapped instruction, in
+program order. A trap has ``trap`` set, an interrupt also ``irq``, and both
+carry the ``mcause`` value and the PC of the instruction that did not
+execute. ``insn`` holds the instruction bits, a compressed instruction in
+bits 15:0 with the upper half zero, and zero for interrupts and fetch
+faults. ``rd_we`` is set only for a write to a register other than ``x0``.
+Scalar-returning vector instructions carry their result in ``rd_value``.
+Entering debug mode produces no record.
+
+Local loads retire before their data is back, so their records wait at the
+head of a four-entry queue until the value arrives on the load-return port,
+and later records wait behind them. Values come back in issue order, which
+is record order, so a second small FIFO pairs them. When the queue has
+three entries, the core stops new instructions from entering write-back
+until it drains. With the shared memory's two-cycle latency this never
+happens, and the testbench provokes it by delaying local responses.
+
+``o_trace_store`` shows every scalar store in the cycle after the data port
+accepts it, with the bus address, byte enables and the data as driven on
+the port (replicated across the word for byte and halfword stores). This
+includes peripheral stores and posted stores that fail later. AMOs and SC
+do not appear.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+``mcycle`` and ``minstret`` are 64 bits. ``mhpmcounter3`` to
+``mhpmcounter8`` are 32 bits, and their upper halves read as zero. They
+count shared-cache misses, L0 misses, data-port stall cycles, vector
+instructions issued, vector stall cycles (write-back waiting for the queue
+or a completion, and scalar accesses held by a vector range) and sleep
+requests (WFI entries and wait loads). ``mcountinhibit`` and
+``mcounteren`` cover bits 0 and 2 to 8.
+
+Testbench
+~~~~~~~~~
+
+``make test-core`` runs every program of ``dv/tests/cases/core`` (except
+``bus_error``, which needs the DMA) and of ``dv/tests/cases/core_directed``,
+plus four random programs, on three testbench seeds from random flop state
+with assertions on. The fetch model adds random miss delays, the data model
+answers local accesses two cycles after accepting them and stalls
+``ready`` at random, posted stores are acknowledged after 3 to 23 cycles,
+and a stub stands in for the vector unit. The stub computes the first
+faulting element of a serial unit-stride or strided access itself.
+
+The commit log is built from the trace outputs alone, apart from the
+privilege level and ``mtval``, which the trace does not carry and which the
+testbench samples inside the core when write-back hands over a record.
+Stores in the log come from ``o_trace_store``, so a store that is missing
+from the trace or traced twice fails the run. Programs tagged
+``qemu=compare`` have their commit log compared with QEMU's. One run resets
+the core in the middle of a loop of posted stores and blocking loads and
+checks that a fetch goes out in the first cycle after reset.
+
+The random programs come from ``dv/tb/core/gen_random.py`` and are written
+to the build folder. Each one mixes ALU operations, multiplies and divides
+with their corner operands, forward branches, short loops, jumps, explicit
+compressed forms and stretches of 32-bit encodings, and loads and stores to
+the local shared memory, L2 and DRAM. QEMU has no memory at the shared
+memory and L2 addresses, so the QEMU build of a program reads other window
+bases from a data word, which keeps the instruction stream identical. The
+``qemu-map`` tag tells the test runner to show those windows at their real
+addresses before comparing. Even seeds also delay 40% of the local
+responses by one to six cycles, which exercises the trace hold and the
+load scoreboard with longer latencies.
+
+Core counters
+~~~~~~~~~~~~~
+
+``mcycle`` and ``minstret`` step as two 32-bit halves. A registered flag per
+counter says that the low half is all ones, and the high half steps in the
+same cycle in which the low half wraps. A read of either half therefore sees
+the whole 64-bit counter in every cycle, and neither the retire enable nor the
+CSR write decode meets a carry chain longer than 32 bits. A CSR write still
+takes precedence over the step of the half it writes, and writing the low half
+keeps the carry of a wrap in the same cycle, exactly as a 64-bit counter
+would.
+
+Instruction cache
+-----------------
+
+Each core fetches from its own L0, four fully associative 32-byte lines in
+flops. A request that hits is answered the next cycle, so a core fetches one
+word per cycle. A request that misses the L0 closes the core's fetch port
+(``o_fetch_ready`` falls) until the line is back, which keeps responses in
+request order without a reorder queue.
+
+L0 misses wait for the shared cache in a round-robin arbiter that grants one
+lookup per cycle. The shared cache is two-way with 128 sets. Its tags (20
+bits, since index and offset take the low 12 address bits) and valid bits are
+flops, one array per way, and one LRU bit per set picks the victim. The data
+sits in two ``fm_sram_1rw`` of 256 x 128, one per line half, with the way in
+the row address. A lookup therefore reads a whole line in one access once the
+tag compare has chosen the way.
+
+.. list-table:: Lookup pipeline
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Arbiter grant registered (core, line address)
+   * - 2
+     - Tag compare, LRU update, data RAM read of the hit way, or the
+       install of a refilled line (tags, valid bit, both RAM halves)
+   * - 3
+     - RAM data written into the core's L0 and the word returned
+
+A shared miss sends a two-beat burst read (``beats_m1 = 1``, tag = core
+index) through one output register. While one core waits for its refill,
+the other cores keep looking up and hitting, which is the "hits under one
+miss per core" of the plan. The first beat waits in a per-core half-line
+buffer, so beats of different refills may interleave. The last beat is
+registered and installed in the next cycle, taking stage 2 from any lookup.
+Refill installs are at most one every two cycles. If another core already
+installed the same line, the install rewrites that way, so a set never holds
+two copies of a line.
+
+Two details matter to the core.
+
+* ``i_fetch_kill`` drops the responses of every request accepted before the
+  kill cycle, including a response presented in the kill cycle itself (the
+  output valid is gated combinationally by the kill). A request accepted in
+  the kill cycle is kept. The core must therefore not derive the kill from the
+  response of the same cycle. A killed miss still completes and installs its
+  line, and the port stays closed until it does.
+* ``i_fence_i`` (or the ``FLUSH`` register) clears the core's L0 (all L0s for
+  ``FLUSH``) and every shared valid bit in one cycle. A request accepted in
+  that cycle already sees the cleared L0. Every lookup, refill or install in
+  flight at that moment is answered but installed neither in the shared cache
+  nor in any L0.
+
+Fetches outside L2 and DRAM are answered the next cycle with
+``o_fetch_rsp_err``. A refill beat with ``err`` set is answered with an error
+and not installed. ``o_busy`` is high while any miss, refill, pipeline stage
+or response is in flight.
+
+Event and barrier unit
+----------------------
+
+The EBP implements the register map of the interface specification (cluster
+peripheral registers). Every access is answered the next cycle, except a
+wait load. The bus port has one response channel per core
+(``o_reg_rsp_valid[CORES]``), because a barrier release answers every
+waiting core in the same cycle and each core may have one access in flight.
+The cluster must send a core's next peripheral access only after the previous
+one was answered.
+
+A barrier releases in the cycle of its last arrival. The release, a DMA
+completion, a doorbell, a software event and a bus error are ORed into the
+sticky status in that same cycle, so none of them can hide another, and a
+new event wins over a write-1-to-clear of the same bit. For example, the
+last arrival at barrier 5 together with ``i_dma_event`` sets bits 5 and 8 in
+every participant at once. A wait load completes one cycle after
+``EVT_STATUS & EVT_MASK`` of its core becomes nonzero (it is answered in the
+cycle after the access when the condition already holds). ``i_wait_cancel``
+is a level. While it is high and the condition is false, a pending wait load
+completes with ``cancelled`` set. When both happen in one cycle, the load
+completes normally.
+
+.. list-table:: Activity counters (``ACTIVITY[u]``)
+   :header-rows: 1
+
+   * - u
+     - Unit
+   * - 0 to 3
+     - Core 0 to 3
+   * - 4 to 7
+     - Vector unit 0 to 3
+   * - 8
+     - DMA
+   * - 9
+     - Instruction cache
+   * - 10
+     - Shared memory
+
+Each counter is a 32-bit flop on its own clock gate, opened by the unit's
+clock enable and during the cluster reset. Slots of cores that a build does
+not have read zero. For now every clock enable is 1, so every counter counts
+cycles since the cluster reset.
+
+The doorbell register, the Q-channel and QACTIVE sit on the block reset. The
+Q-channel denies every request: QDENY rises the cycle after QREQn falls and
+falls the cycle after QREQn rises, and QACCEPTn stays high. QACTIVE is the
+registered OR of ``i_power_request``, pending doorbells and the NI's wake
+request. ``o_cluster_rst_req`` is 0.
+
+Reads of write-only registers return 0, writes to read-only registers are
+ignored, and an offset outside the map is answered with ``err``.
+
+DMA
+---
+
+The DMA keeps the per-core staging registers, the eight-entry descriptor
+queue and a 16-slot burst engine. The descriptor ID returned by ``PUSH`` is
+the queue position, so IDs are handed out in push order and descriptors
+complete in push order. A descriptor that breaks the alignment, length or
+count rules is queued like any other and completes with error when it reaches
+the issuer, without moving data.
+
+The issuer walks the descriptor at the issue pointer row by row and cuts each
+row into bursts. A burst ends at the end of the row, after 16 beats on
+either side, and at a 4 KiB boundary on a remote side. It reserves its
+staging rows (one per source beat, or per destination beat when the source
+is local) and one slot before it is issued, so a read never waits for buffer
+room. A chunk whose start address is outside the map stops the descriptor
+with error.
+
+.. list-table:: Data paths
+   :header-rows: 1
+
+   * - Source
+     - Read
+     - Destination
+     - Write
+   * - Local memory
+     - Four word ports, one staging row per cycle, in the destination's
+       alignment
+     - Local memory
+     - Four word ports, row by row as rows land (cut-through)
+   * - Remote
+     - Burst read, beats written to staging as they arrive, any order
+       between bursts
+     - Remote
+     - Burst write after all rows of the burst are staged, realigned across
+       two rows when source and destination offsets differ
+
+The four shared-memory ports move one row at a time in lock step, and reads
+and writes alternate on a port when both want it. Responses come exactly two
+cycles after the grant, which the design relies on to assemble rows and to
+time write completion (an assertion checks it). The write request of the next
+remote burst goes out while the current burst still sends its data, so the
+NI may see a second write request before the first one's last beat.
+
+An error response on a read or write marks the descriptor, so no further
+burst of it is issued. Rows of a failed read are dropped instead of written.
+The descriptor completes with error after its bursts in flight have
+finished. ``ABORT`` marks every queued descriptor as aborted, stops the
+issuer, lets the bursts in flight finish and then completes the descriptors
+in order. ``PUSH`` returns ``0xFFFF_FFFF`` while an abort drains, as it does
+for a full queue. Bursts of a later descriptor may run before an earlier
+descriptor completes, so software must wait for a completion before it
+pushes a descriptor that reads what the earlier one writes.
+
+.. list-table:: Measured throughput (unit testbench, 200-cycle network latency)
+   :header-rows: 1
+
+   * - Transfer
+     - Bytes
+     - Network data cycles
+     - Bytes per cycle
+   * - DRAM to local memory
+     - 32768
+     - 2048
+     - 16.00
+   * - Local memory to DRAM
+     - 31744
+     - 2107
+     - 15.07
+
+The local-to-DRAM direction loses about one cycle per burst, because a write
+burst leaves only after all its rows are staged.
+
+Shared memory
+-------------
+
+The shared memory (``fm_tcdm``) is a set of one-port SRAM banks, each 32 bits
+wide, with word ``w`` in bank ``w mod BANKS`` at row ``w / BANKS``. Every
+port's request is decoded to its bank first, and each bank then runs its own
+round-robin arbiter over all ports. A grant therefore needs only the bank
+compare and one priority pick, and the request mux behind it is a one-hot
+AND-OR of the ports. The pick finds the first requesting port above the last
+grant with a log-depth prefix OR, so the bank does not use ``fm_rr_arbiter``,
+whose subtract would put a borrow chain across all ports on the request to
+ready path. The large build has 28 ports (one scalar and four lane
+ports per core, four DMA and four NI ports) over 32 banks of 1024 words, the
+small build 14 ports over 16 banks of 512 words.
+
+.. list-table:: fm_tcdm ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_req_valid``, ``i_req``
+     - in
+     - One word request per port (``tcdm_req_t``)
+   * - ``o_req_ready``
+     - out
+     - The request is granted this cycle. It depends on the valid requests
+       of all ports, never the other way round
+   * - ``o_rsp_valid``, ``o_rsp``
+     - out
+     - The response, exactly two cycles after the grant, with no backpressure
+   * - ``i_test_en``
+     - in
+     - Forces every clock gate on
+   * - ``o_busy``
+     - out
+     - A granted request has not been answered yet
+
+Bank pipeline
+~~~~~~~~~~~~~
+
+A bank (``fm_tcdm_bank``) has two register stages behind its arbiter, the
+access stage and the reply stage. A request granted in cycle t is in the
+access stage in t+1, where it drives the SRAM, and in the reply stage in t+2,
+where the SRAM output goes straight through the response mux to its port.
+Because the response comes from the SRAM output and not from a flop, masters
+should register it before doing much with it.
+
+.. list-table:: What a bank does with one request
+   :header-rows: 1
+
+   * - Request
+     - Cycle t+1 (access)
+     - Cycle t+2 (reply)
+   * - Load, LR
+     - SRAM read. LR sets its hart's reservation
+     - Read data to the port
+   * - Full-word store (``be`` = 0xF)
+     - SRAM write
+     - Response, ``rdata`` undefined
+   * - Partial store, AMO
+     - SRAM read
+     - SRAM write of the merged word, old word to the port
+   * - SC
+     - Reservation check, SRAM write only on success
+     - 0 on success, 1 on failure
+
+A partial store or an AMO needs the SRAM in both cycles, so its bank grants
+nothing in t+1. Every other request leaves the bank free for a new grant in
+the next cycle. For example, if lane 1 sends ``sb`` to word 5 in cycle 10 and
+lane 2 sends ``lw`` to word 37 (same bank) in cycle 10, lane 1 wins, bank 5 is
+held in cycle 11, lane 2 is granted in cycle 12 and gets the merged word in
+cycle 14.
+
+A request is decoded from ``tcdm_req_t`` as follows. ``amo`` other than
+``AMO_NONE`` makes it an AMO, LR or SC, and ``we`` and ``be`` are then
+ignored. Otherwise ``we`` selects a store, and a store with ``be`` other than
+0xF is a partial store. A load always returns the whole word. Address bits
+above the row and the two byte-offset bits are ignored, because keeping an
+address inside the shared memory is the masters' job. ``err`` is always 0.
+
+Reservations
+~~~~~~~~~~~~
+
+``fm_tcdm_reservation`` holds one reserved word (bank and row) per local hart.
+Every bank reports its access stage to it: an LR sets its hart's entry, an SC
+clears its hart's entry whether it succeeds or not, and every write (full or
+partial store, AMO, successful SC) clears every entry that holds that word,
+including the writer's own. An SC succeeds only if its hart's entry is valid
+and holds exactly the SC's word. An LR in one bank wins over a write in
+another bank in the same cycle, since the write can only hit the hart's old
+word. A reserved word lives in one bank, so each entry only watches the bank
+it names. Only the scalar ports may send LR or SC, and ``hart`` must be below
+the number of cores, which an assertion checks.
+
+Clock gating and busy
+~~~~~~~~~~~~~~~~~~~~~
+
+Each bank has its own ``fm_clock_gate``, enabled while a request for it is
+waiting or the access or reply stage is full, and always during reset. The
+SRAM sees ``i_req`` only in cycles with an access. The reservation table has
+one more gate, enabled in cycles in which a bank reports an LR, SC or write.
+Nothing else in the shared memory has flops. ``o_busy`` is high while any
+bank has a request in its access or reply stage. It does not include waiting
+requests.
+
+During reset ``o_req_ready`` and ``o_rsp_valid`` are held low and the SRAMs
+are not enabled. A request granted before the reset whose response had not
+arrived may or may not have been written. Requests can be granted in the
+first cycle after reset.
+
+Non-linear unit
+---------------
+
+The NLU (``fm_nlu``) follows the steps of the specification for each
+operation and runs every operation through all eight stages, so results
+leave in issue order and ``o_valid`` is ``i_valid`` delayed by
+``NLU_LATENCY``. The table below shows where each step sits.
+
+.. list-table:: NLU stages
+   :header-rows: 1
+
+   * - Stage
+     - ``vexp``
+     - ``vrecmul``, ``vrsqrt``, ``vrsqrtmul``
+     - ``vgelu``
+   * - 1
+     - ``d = sat16(x - max)``
+     - zero test, leading one
+     - segment compare
+   * - 2
+     - ``y = d * LOG2E``
+     - shift to the leading one
+     - carry
+   * - 3
+     - ``r = u * LN2``, split off ``k``
+     - carry
+     - carry
+   * - 4
+     - ``r * r``, ``12 + 6r`` and ``12 - 6r``
+     - carry
+     - carry
+   * - 5
+     - ``n`` and ``den`` (one add each), table read
+     - table read
+     - carry
+   * - 6
+     - interpolation
+     - interpolation
+     - slope and intercept read
+   * - 7
+     - ``(n >> 5) * rec``
+     - ``v * rec``, ``x * (rs >> 1)``, or the ``vrsqrt`` left shift
+     - ``slope * x + intercept``
+   * - 8
+     - round, shift, saturate
+     - round, shift, saturate
+     - round, shift, saturate
+
+There are five multipliers (stages 2, 3, 4, 6 and 7). The stage 7 multiplier
+is 17 by 17 signed with a 32-bit addend, so it covers the unsigned factors of
+``vexp`` and ``vrecmul``, the signed element of ``vrsqrtmul`` and the signed
+slope and intercept of GELU. GELU uses it instead of a multiplier of its own,
+which keeps stages 2 to 4 for ``vexp`` alone. Stage 8 is one rounding
+shifter for every operation. It computes ``(p + 2^(s-1)) >>> s`` on a 35-bit
+signed product, with ``s`` from 1 to 32, as ``((p >>> (s-1)) + 1) >>> 1``,
+which needs an incrementer after the shifter instead of a full adder before
+it, and then saturates to unsigned or signed 16 bits. ``vrsqrt`` bypasses it. The special results (zero sum, zero
+variance, exponent out of range) are decided in stage 7 and replace the
+stage 8 result.
+
+Stage 6 computes ``VALUE - ((SLOPE * t) >> 22)`` as
+``(VALUE * 2^22 + 2^22 - 1 - SLOPE * t) >> 22``. The two are equal for every
+input, and the second form lets the subtract sit in the multiplier's adder
+tree, so the stage holds one multiply-add instead of a multiply followed by a
+carry chain.
+
+Every register group loads only when its stage holds an element of an
+operation that uses it, so an idle NLU does not toggle and the ``vexp``
+multipliers stay still during other operations. Only the valid bits are
+reset. ``o_valid`` is held low during reset. Results have no upper bits: a
+16-bit result is zero-extended to 32 bits, as the model returns it.
+
+Shared memory and NLU timing
+----------------------------
+
+We have only a quick pre-placement estimate so far: Yosys and ABC mapping to
+the ASAP7 RVT cells, OpenSTA at the slow corner with a 2.5 ns clock, no wire
+load, no buffering or sizing, and 0.5 ns input and output delays on the
+shared-memory ports. The shared memory's long paths run from a request
+through the bank arbiter, either back to ``o_req_ready`` or through the
+request mux into the access stage. Their logic is about 15 gates deep, but
+in these runs the unbuffered grant bits, each driving the 53-bit request mux,
+add 0.6 to 0.8 ns, which buffering in the real flow must recover. The access
+stage loads on every bank clock for the same reason (see the comment in
+``fm_tcdm_bank``).
+
+.. list-table:: Pre-placement timing estimate
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack
+   * - ``fm_nlu``
+     - stage 5 (Pade denominator add and table read), worst
+     - +0.35 ns
+   * - ``fm_tcdm``, small build
+     - request to ``o_req_ready``
+     - -0.05 ns
+   * - ``fm_tcdm``, small build
+     - request to access stage
+     - +0.16 ns
+   * - ``fm_tcdm``, large build
+     - request to ``o_req_ready``
+     - -0.55 ns
+   * - ``fm_tcdm``, large build
+     - request to access stage
+     - -0.43 ns
+
+Shared memory and NLU tests
+---------------------------
+
+``make test-tcdm`` runs the shared memory in both build sizes on three seeds
+each, from random flop and SRAM contents. The testbench drives every port
+with its own issue rate and keeps a memory model that applies each request
+at its grant, in grant order. It checks every response for its cycle (t+2),
+its order and its data, every SC result, and from the ports alone that a bank
+grants at most once per cycle, never in the cycle after a read-modify-write
+and never leaves a requested, free bank idle. It fails a request that waits
+more than ``2 * PORTS - 1`` cycles, which is the round-robin bound when every
+other port wins once with a read-modify-write and the bank is held when the
+request arrives. Phases fill the memory, run mixed random
+traffic (once with ``i_test_en`` high), run AMO and LR/SC on one word against
+a rising rate of DMA and NI writes, drive every port into one bank, run
+partial stores on eight words, replay the bank model checker's
+counterexamples as scripted requests (a partial store or AMO followed at once
+by a DMA store to the same word, a DMA store losing to the read-modify-writes
+of two harts, LR and SC of two harts on one word), reset in the middle of traffic 30 times with
+a request on every port in the first cycle after reset, and finally read
+every word back. After a reset, words with a write in flight become unknown
+in the model until they are read or written again.
+
+``make test-nlu`` compares every result with ``fm_nlu_op`` through DPI-C,
+bit for bit and at exactly ``NLU_LATENCY`` cycles. It covers every 16-bit
+code of ``vexp``, ``vrecmul`` and ``vrsqrtmul`` against eight scalars each
+and every code of ``vgelu``, with the operations interleaved on every cycle,
+and about 1.1 million 32-bit inputs of ``vrsqrt`` (every power of two and its
+neighbours, the top-bit range, and an even sweep). Directed cases cover the
+all-equal softmax row, zero variance, the leading one in bit 31, each GELU
+breakpoint and its neighbours, and the saturating ends, each also checked
+against the numbers given in the specification. Random mixed operations with
+bubbles and 40 resets with elements in flight close the run.
+
+.. list-table:: Results
+   :header-rows: 1
+
+   * - Target
+     - Runs
+     - Checks passed
+     - Failed
+   * - ``test-tcdm``
+     - large and small, seeds 1 to 3
+     - 1088332
+     - 0
+   * - ``test-nlu``
+     - seeds 1 and 2
+     - 2456585
+     - 0
+
+Vector unit
+-----------
+
+Every core has its own vector unit (``fm_vector``). It takes decoded-legal
+instructions from the core's four-entry issue queue, one per cycle, and
+spreads them over four pipes: the ALU pipe, the multiply pipe, the NLU pipe
+and the load-store unit (VLSU). The lanes (``fm_vlane``) hold the register
+file and the datapaths, and the controllers of all pipes sit in front of the
+lanes and drive every lane alike. Instructions in different pipes run at the
+same time, and a consumer starts as soon as the element groups it needs have
+been written.
+
+.. list-table:: Modules
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``fm_vseq``
+     - Decode into micro-ops, in-order dispatch, completions to the core
+   * - ``fm_vsb``
+     - Scoreboard with element-group chaining
+   * - ``fm_vpipe``
+     - Group sequencer of one arithmetic pipe (ALU, multiply, NLU)
+   * - ``fm_valu_ctrl``
+     - ALU pipe control, mask unit, reduction launch, scalar results
+   * - ``fm_vreduce``
+     - Reduction tree across lanes
+   * - ``fm_vlane``
+     - Register-file slice, SIMD ALU, multiply pipe, one ``fm_nlu``
+   * - ``fm_vmul``
+     - Seven-stage multiply pipe of one lane
+   * - ``fm_vlsu``
+     - Load-store unit: instruction state, fault record, completion
+   * - ``fm_vlsu_gen``
+     - Four-stage request generator
+   * - ``fm_vlsu_port``
+     - Lane port queues, shared-memory and network requests, store trace
+   * - ``fm_vlsu_commit``
+     - Response rows, register-file writes, write front
+   * - ``fm_vlsu_check``
+     - Route, alignment, address map and PMP check of one element
+
+Element groups
+~~~~~~~~~~~~~~
+
+An element group is the 32 bits that every lane handles in one cycle, so a
+group is ``4 * LANES`` bytes of a register group. Each lane keeps 64 bits of
+each register, which makes the lane slice 64 words of 32 bits, and group
+``g`` of a register group starting at ``vN`` is word ``2N + g`` in every
+lane. An LMUL=1 instruction therefore has two groups and takes two cycles,
+and an LMUL=8 instruction has 16. For example, ``vle16.v v8`` with LMUL=8
+writes words 16 to 31 of all four lanes, one group (eight 16-bit elements in
+the large build) at a time.
+
+Dispatch and the scoreboard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The sequencer registers the queue entry, decodes it into a micro-op with its
+first and last element group (from ``vstart``, ``vl`` and SEW) and
+dispatches it when the target pipe has room in its two-entry queue and the
+scoreboard has a free entry. A vector memory instruction is also held while
+``i_scalar_store_pending`` is high.
+
+The scoreboard has eight entries, allocated and retired in program order.
+Each entry keeps three word ranges: the words the instruction has yet to
+write, and the words of each of its two vector sources it has yet to read.
+A pipe moves the lower end of a range up as it goes: read ranges when it
+issues a group, the write range when the lanes write the group (that is the
+written-group count, taken at the register-file write port). Before a pipe
+issues group ``g`` it asks the scoreboard about the words of that group, and
+the group waits if an older live entry
+
+* still has to write a word the group reads or writes, or
+* still has to read a word the group writes.
+
+A masked instruction first waits until no older entry has to write ``v0``,
+then copies ``v0`` and from then on no longer holds ``v0`` for later
+writers. Reductions and compares write their destination only when they
+complete, so their write range stays whole until then, and their consumers
+wait for completion. Mask logic, loads and every element-wise operation
+release their destination group by group.
+
+For example, in ``vle16.v v8`` followed by ``vredmax.vs v24, v8, v8`` the
+reduction reads group 0 of ``v8`` in the cycle after the load has written
+it, and runs one group behind the load.
+
+.. list-table:: Pipe latencies, from group issue to register-file write
+   :header-rows: 1
+
+   * - Pipe
+     - Cycles
+     - Notes
+   * - ALU
+     - 2
+     - Operand registers, execute, write. Compares write one mask word.
+   * - Multiply
+     - 7
+     - At most one 16x16 multiply per stage
+   * - NLU
+     - 9
+     - One operand register and ``NLU_LATENCY`` cycles. A 16-bit group
+       takes two issue cycles, one per element.
+   * - Reduction tree
+     - 8 (large), 7 (small)
+     - From the last group, one combining level per stage
+
+Lanes
+~~~~~
+
+We gave every pipe its own read ports and its own write port on the flop
+array instead of banking it: the ALU has two read ports, the multiply pipe
+three (the third is the accumulator of ``vmacc`` and the dot products), the
+NLU one, and the VLSU two (store data and indices). Five write ports carry
+bit enables, and the scoreboard guarantees that no two of them ever write
+the same bit in one cycle (``p_no_write_collision``). A dot product at full
+rate, a load and a store therefore never wait for a port. This costs area,
+and banking the slice by word parity would be the first thing to try if the
+lane comes out too large.
+
+The ALU slices a word into four byte, two halfword and one word slice and
+picks the result by SEW. It does add, subtract, logic, shifts, min and max,
+merge and move, compares and mask logic. Masked-off, tail and pre-``vstart``
+elements are never written. The multiply pipe builds a 32x32 product from
+four 16x16 partial products in stages 1 to 4 and sums them in stages 5 to
+7. Byte operations (``vmul`` at SEW 8 and the dot products) use the four
+8x8 products of stage 1. ``vrequant.vx`` forms the exact 48-bit product from
+two partial products, shifts in stage 4, rounds in stage 5 and saturates in
+stage 6. Operand and stage registers only load with a valid operation, so
+idle pipes do not toggle.
+
+Reductions accumulate in four 32-bit registers per lane, one per element
+slot of a word, and after the last group the tree combines the
+``4 * LANES`` values and the scalar ``vs1[0]`` and writes element 0 of
+``vd``. ``vwredsum`` and ``vwredsumu`` extend the elements before
+accumulating, so a softmax row of 16-bit exponentials sums to 32 bits.
+
+Mask unit
+~~~~~~~~~
+
+Each arithmetic pipe copies ``v0`` (``VLEN`` bits) when a masked instruction
+starts and hands each lane the mask bits of its elements. A compare produces
+``LANES * 32 / SEW`` bits per group. They are consecutive bits of one word of
+the destination, so the mask unit packs them into that word and writes it to
+one lane with a bit enable in the third cycle. ``vcpop.m``, ``vfirst.m`` and
+``vmv.x.s`` return their scalar on ``o_vdone``.
+
+Load-store unit
+~~~~~~~~~~~~~~~
+
+The VLSU works one memory instruction at a time. Its generator
+(``fm_vlsu_gen``) has four stages: read store data and indices from the
+lanes (with the scoreboard check), form addresses and byte enables, check
+the elements and cut the batch at the first fault, and offer the batch to
+the port queues. The check has a stage of its own because the PMP compares
+and the stall that a full queue raises would not fit in one cycle together.
+For the same reason the PMP registers are copied into the generator one
+cycle behind the CSRs, with the NAPOT masks already worked out. Each batch
+goes as one request per lane into that lane's two-entry port queue
+(``fm_vlsu_port``), and the queues issue independently, so a bank conflict
+on one lane does not stop the others.
+
+* A unit-stride access that the core did not serialize cannot fault and
+  lies in the local shared memory. We move it as whole words: batch ``k``
+  fetches ``LANES`` consecutive words, and bytes are realigned across lanes
+  with the neighbouring word when the base is not word aligned. Such a
+  load takes one more batch than it has groups.
+* Every other access (strided, indexed, and every serialized one) moves one
+  element per lane per batch: batch ``k`` holds elements ``k * LANES`` to
+  ``k * LANES + LANES - 1``. An element outside the local shared memory goes
+  to the network interface as a single-word request tagged with its element
+  index.
+
+Responses land in four batch rows (``fm_vlsu_commit``), by port for shared
+memory and by tag for the network interface, and rows are committed in
+order. A load is written to the register file only at commit, so chaining
+sees nothing but a completed prefix, and an error stops the commit at the
+first failing element. The register-file write and the matching write front
+leave the commit logic through one register, so they reach the lanes and the
+scoreboard in the same cycle, one cycle after the commit. Each row also
+keeps the active bytes of its group, which the word-mode writes use instead
+of working them out again from the mask. The next memory instruction starts only after every request of the
+current one has been granted, which covers the rule for overlapping vector
+accesses.
+
+In a serialized instruction the generator checks every active element
+(alignment, address map, PMP) and cuts the batch at the first faulting one,
+so nothing after it is sent. An error response counts as a fault of its
+element. For a serialized store we also keep later elements back while a
+remote element is outstanding: a remote element goes only when it is the
+oldest unsent element and no other remote one is in flight, and a local
+element only when it is older than every queued or outstanding remote one.
+``vsoxei`` additionally sends only the oldest unsent element, so elements
+are granted in order even when their indices are equal.
+
+A serialized indexed load whose destination overlaps its index register
+keeps one batch in flight at a time. Take ``vluxei32.v v8, (a0), v8`` where
+element 2 gets an error response late. Element 5 is in a later batch, so it
+has not even been sent when the error arrives, and nothing past element 1
+has been written. The restart with ``vstart`` = 2 therefore still finds the
+indices of elements 2 and up in ``v8`` and loads what an undisturbed load
+would have loaded.
+
+The VLSU also drives ``o_trace_vstore``, one ``store_trace_t`` record per
+lane, for the lockstep checker of the top-level harness. A record is valid
+in exactly the cycle in which the shared memory or the network interface
+accepts a store request of that lane, and carries the word address, byte
+enables and data of the request. A remote element is reported in lane
+(element mod ``LANES``). Synthesis may leave the output unconnected, and
+``i_hart_id`` is there only to label the records.
+
+``o_vmem_retire`` pulses once per memory instruction, in program order, when
+its last response has been committed. ``o_idle`` is high when the decode
+register and the scoreboard are empty and no report is pending, which
+covers every queue and pipe.
+
+Decisions for the specification
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* ``o_vdone`` is registered and comes one cycle after the instruction
+  completes.
+* Lane and network requests carry a word-aligned address, byte enables and
+  data in their byte lanes. The ``hart`` field of a lane request is the
+  core index.
+* Elements of one unit-stride or strided store that write the same byte (a
+  zero stride, for example) are written in a free order, as for
+  ``vsuxei``.
+* An error response to an access the core did not serialize is not
+  reported. The fast path cannot receive one by construction.
+* A reduction with ``vl`` = 0 writes nothing, and ``vmv.s.x`` writes only
+  when ``vstart`` < ``vl``. ``vmv.x.s`` ignores ``vl`` and ``vstart``.
+
+Verification
+~~~~~~~~~~~~
+
+``make test-vector`` builds the testbench in ``dv/tb/vector`` for both
+builds and runs it on fixed seeds, with every flop randomized at time zero
+and assertions on. The reference model is written from the RVV
+specification and the interface specification and calls ``fm_nlu_op``
+through DPI-C for the NLU instructions. The shared-memory model grants one
+request per bank per cycle with random stalls and answers two cycles later,
+and the network model answers after 3 to 40 cycles in random order and
+returns errors in one DRAM window.
+
+The sequences are a sweep of every instruction kind at every SEW and LMUL,
+masked and unmasked, with and without ``vstart``; random sequences on a few
+registers so that every pipe feeds every other; stores and overlapping loads
+under 60% bank stalls; strided accesses that hit one bank from every lane;
+ordered indexed stores with equal indices; serialized faults (misaligned
+middle element, wrapping stride, error window, unmapped address, PMP in user
+mode) and remote random traffic; compares whose mask destination is a
+source register or ``v0``; an indexed load over its own indices with a late
+error at element 2, restarted from ``vstart`` = 2 and compared with what an
+undisturbed load gives (16-bit and 32-bit data, ordered and unordered); back-to-back dot products; the softmax
+sequence on three rows; and a reset in the middle of traffic followed by a
+load in the first cycle after it. A monitor checks every cycle that
+``o_trace_vstore`` holds exactly the store requests that the two port
+models accept.
+
+.. list-table:: Measured results (seeds 1 to 3)
+   :header-rows: 1
+
+   * - Measurement
+     - Large build (4 lanes)
+     - Small build (2 lanes)
+   * - Dot products, 64 x ``vdot4.vv`` at LMUL=1
+     - 128 cycles, 16 INT8 MACs per cycle
+     - 128 cycles, 8 INT8 MACs per cycle
+   * - Softmax of a 256-element Q7.8 row, first load to last store
+     - 237 cycles (target 256)
+     - 488 cycles (no target)
+
+Mesh, network interface and memory tile
+---------------------------------------
+
+Router
+~~~~~~
+
+Every router (``fm_router``) has five ports and four input buffers per port,
+one per VC. A buffer holds four flits. We allocate a flit in the cycle it
+arrives: when its VC buffer is empty, the flit is offered to the allocator
+straight from the link while it is written into the buffer. Route
+computation, VC allocation and switch allocation all happen in that first
+cycle. In the second cycle the granted slot is read through the crossbar into
+the output register, which drives the link, and the credit for that slot goes
+back upstream from a register. A flit therefore spends two cycles in each
+router.
+
+Routing is XY. X is compared first, then Y (y grows southwards, so
+router (0,1) is south of (0,0)), and a packet for the memory tile at (0,0)
+leaves router (0,0) through its west port. Because a packet never changes its
+virtual network or VC class, the output VC is fixed by the input VC, and VC
+allocation only has to decide whether that output VC is free. Each output
+port has one round-robin arbiter over all twenty input VCs. A head flit may
+request an output only while no other packet holds the output VC, and it
+takes the VC unless it is also the tail. Body flits already own their VC.
+One input port can feed several outputs in the same cycle, because each VC
+buffer is read on its own.
+
+The credit loop is four cycles: grant, output register, downstream grant,
+credit register. Four slots per VC therefore let one packet stream run at one
+flit per cycle, which the testbench measures over two hops.
+
+The router clocks itself through ``fm_clock_gate``. The enable is high while
+a flit is buffered or in the traversal stage or output register, a credit is
+waiting to go back, a flit or a credit is on an input link, or an output VC is
+still owed credits. Reset forces it on. ``o_busy`` is the same signal without
+the reset term. The link-credit term alone already catches every returning
+credit. The owed-credit term is a second guard against a lost credit, and its
+cost is that a router stays clocked while a neighbour holds one of its flits.
+
+Router buffers and switch
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each input VC of ``fm_router`` is a ring of ``VC_DEPTH`` entries with one-hot
+read and write pointers. The read pointer names the oldest flit. A granted
+flit stays in its entry through the traversal cycle, which is exactly the
+cycle in which the credit return bit of its VC is set, so that bit moves the
+read pointer. While it is set, allocation looks at the entry after the read
+pointer. In the second cycle every VC reads its oldest entry (a one-hot AND-OR
+of four entries), and the switch picks one of those twenty flits for each
+output with the registered one-hot grant. Only the turns that XY routing can
+produce are wired into the switch and the arbiters:
+
+.. list-table:: Switch inputs per output
+   :header-rows: 1
+
+   * - Output
+     - Input ports
+   * - North
+     - East, South, West, Local
+   * - East
+     - West, Local
+   * - South
+     - North, East, West, Local
+   * - West
+     - North, East, South, West, Local
+   * - Local
+     - North, East, South, West, Local
+
+A flit that arrives on a Y port has finished its X hops, so it can only go
+straight on, to the local port, or to a memory tile on the west port (the
+south-to-west turn at router (0,0)). West to west is the turnaround of a
+system bus access to the memory tile itself. An assertion checks every head
+flit against this table.
+
+Every buffer entry is written through its own ``fm_clock_gate``, whose enable
+is the write enable of that entry. A hold multiplexer would cost two cells per
+bit, which was more than half of the router. With the test enable high
+every entry gate is open, so every entry loads the link flit and the
+buffer no longer works as a queue. Test mode is for scan only. The data of
+each output register has a gate of its own, opened by the traversal valid.
+That one does take ``i_test_en``, since the output data only matters while
+its valid bit is set. The whole router still sits behind its own gate as
+before.
+
+Links
+~~~~~
+
+The network interface and the memory tile use the same two link halves as
+the router. ``fm_link_rx`` has one four-flit FIFO per VC and returns a credit
+on every pop. ``fm_link_tx`` keeps a credit counter per VC and picks one VC per
+cycle in round-robin order. Each VC source must present whole packets in
+order. Flits of different VCs may interleave.
+
+.. list-table:: VC use
+   :header-rows: 1
+
+   * - VC index
+     - Network, class
+     - Carries
+   * - 0
+     - requests, bulk
+     - refill and DMA burst requests, burst write data
+   * - 1
+     - requests, word
+     - core, vector unit and system bus word accesses
+   * - 2
+     - responses, bulk
+     - burst read data, burst write responses
+   * - 3
+     - responses, word
+     - word responses
+
+Packet rules
+~~~~~~~~~~~~
+
+These are rules the interface specification does not state yet.
+
+* A burst request (VC 0) has ``addr`` on a 16-byte boundary (bits 3:0 are
+  ignored). ``first_mask`` and ``last_mask`` are word enables of the first
+  and last beat. With one beat the enables are ``first_mask & last_mask``.
+  Read bursts read whole beats.
+* A burst must not cross a 4 KiB boundary or the end of its target. If it
+  does, it is answered with an error.
+* A burst read is answered with a ``READ_RSP`` head and one data flit per
+  beat, also when it fails. A failed beat is poisoned.
+* A burst write is answered with one single-flit ``WRITE_RSP``, or
+  ``ERROR_RSP`` if any beat failed.
+* A word access is answered with one single-flit ``READ_RSP`` (reads and
+  AMOs), ``WRITE_RSP`` or ``ERROR_RSP``.
+* A data flit with ``poison`` set carries no data. In a write it writes
+  nothing (and goes to AXI with every strobe low), and in a read response the
+  requester gets that beat with ``err`` set.
+* Responses copy ``requester``, ``unit``, ``epoch``, ``tag``, ``beats_m1`` and
+  ``addr`` from the request.
+* The NI sends accesses to shared memory of an existing cluster to that
+  cluster and everything else to the memory tile, which answers any address
+  it does not serve with an error. AMOs and remote LR/SC are answered with an
+  error.
+
+Network interface
+~~~~~~~~~~~~~~~~~
+
+The requester side (``fm_ni_requester``) arbitrates the word ports of the
+cores and vector units round-robin onto VC 1, and refills and DMA bursts onto
+VC 0. A DMA write sends its head when the request is accepted and then takes
+the write data beats. Responses go straight to their requester, which has no
+ready signal, so the response VCs drain one flit per cycle each. Nothing
+needs to be reserved in the NI for that.
+
+The serving side (``fm_ni_server``) turns requests into word accesses on the
+four shared-memory ports of the NI. A word access goes to port
+``addr[3:2]``, so two accesses to one word always share a port and keep their
+order. A burst beat uses all four ports. Every access first takes one of four
+response slots of its port, because the shared memory answers two cycles
+after the grant and cannot be held off. An in-order list of operations then
+collects the port answers into response flits, and only that last step can
+wait for response credits. Word requests can slip in while a burst write
+waits for its data.
+
+Cluster reset
+~~~~~~~~~~~~~
+
+The NI runs on ``i_rst_n`` and sees the cluster reset on
+``i_cluster_rst_n``, which must be the final cluster reset, including
+``o_reset_hold``. While it is low:
+
+* no requester port accepts anything and no response is delivered,
+* a DMA write packet in progress is finished with poisoned flits,
+* queued and in-flight shared-memory accesses are answered as errors in
+  their port order (an access counts as cut off if the reset was seen at any
+  point between its grant and its answer), and new requests are answered the
+  same way. Burst reads get poisoned beats.
+
+The epoch bit flips when the reset starts, and the count of outstanding
+requests moves to a stale count. Responses are matched to the epoch they
+carry. ``o_reset_hold`` is high while the stale count is nonzero, so the
+reset ends only once every older response has been absorbed. This is what
+makes two quick resets safe, because the epoch bit alone would wrap. As an
+example, a cluster with 20 DRAM reads in flight that is reset for one cycle
+stays in reset until the last of the 20 responses has arrived and been
+dropped (about 220 cycles in the testbench).
+
+``o_outstanding`` is high while any request of either count is unanswered.
+``o_wake_request`` is high while the cluster is in reset and a request waits
+in a request VC.
+
+Memory tile
+~~~~~~~~~~~
+
+The tile dispatches one request packet at a time, alternating between the
+word and bulk request VCs, to the L2, the AXI bridge or an error responder.
+Responses are merged per VC by ``fm_packet_mux``, which holds a VC from head to
+tail. System bus accesses leave on VC 1 like any word access. One to the tile
+itself turns round at router (0,0), which routes it back out of the west port.
+
+The L2 (``fm_l2``) has four banks of 16-byte rows (bank ``addr[5:4]``). Its
+first stage reads or writes one row per cycle. The second takes the read
+data, pushes response flits into small queues whose space was reserved in the
+first stage, and writes back merged rows. Word writes and partial burst beats
+are read-modify-write. They hold their bank for both stages, so the next
+access to that bank waits one cycle and then reads the merged row.
+
+The AXI bridge (``fm_axi_bridge``) admits requests in order. A read takes the
+lowest free of 16 read IDs, and its data lands in the reorder buffer
+(``fm_regfile_1r1w``, 256 x 128) at ``{id, beat}``. Read responses leave in
+admission order once the whole burst is in. A write takes the lowest free
+write ID and streams its W beats behind the AW. The next write is admitted
+after the last W beat. Write responses leave in completion order, because
+an error response must not wait behind earlier writes that the DRAM
+controller has not answered yet. Requesters match them by tag or count
+them. Before
+admission every request is compared with the word ranges of all outstanding
+transactions (one 4 KiB page and a word range each). A read waits for
+overlapping writes and a write waits for overlapping reads and writes, until
+that response has arrived. ``RREADY`` and ``BREADY`` are always high. Word
+accesses are narrow (``awsize = 2``) with the strobes of their word.
+``SLVERR`` and ``DECERR`` become error responses (poisoned beats for burst
+reads).
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Bench
+     - What it covers
+   * - ``test-router``
+     - ``tb_router``, 2x2 mesh with the memory-tile port and a single router
+     - random packets of 1 to 17 flits on every port, network and VC with
+       sink stalls, saturation, responses draining with every request sink
+       blocked, reset in mid-traffic then a packet on every VC in the first
+       cycle, 2000 isolated single-flit packets with gating on, one flit per
+       cycle over two hops for bursts and words, credit conservation on every
+       link every cycle, exactly-once in-order delivery per flow
+   * - ``test-memtile``
+     - ``tb_memtile``, router (0,0) with a cluster NI and the memory tile
+     - store, store, load to one DRAM, L2 and shared-memory word, random word
+       and burst traffic from two cores, the DMA port and the system bus with
+       an AXI model that completes out of order with up to 250 cycles of
+       latency and random stalls, SLVERR, DECERR and unmapped targets, a
+       cluster reset in mid-traffic (held until stale responses are absorbed,
+       system bus access answered with an error meanwhile, load in the first
+       cycle after), block reset in mid-traffic with accesses in the first
+       cycle after
+
+Host interface and debug
+------------------------
+
+The APB block (``fm_apb_regs``) and the debug module (``fm_debug``) sit side
+by side in ``fm_top`` and run on the block reset. The APB block decodes the
+DMI window (``0x400`` to ``0x5FC``) and turns an access into one DMI request
+with a 7-bit register number. The debug module answers every request in the
+next cycle from a register, so a DMI access always costs one wait state and
+no DMI access ever waits on a hart or on the bus. Anything that takes longer
+(an abstract command, a system bus access) runs in the background and shows
+up as ``busy`` or ``sbbusy``, exactly as it would behind a JTAG DTM.
+
+.. list-table:: Debug module ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``i_dmi_valid``, ``i_dmi_write``, ``i_dmi_addr``, ``i_dmi_wdata``
+     - in
+     - One DMI request, never while a response is due.
+   * - ``o_dmi_rsp_valid``, ``o_dmi_rsp_rdata``
+     - out
+     - Response, one cycle after the request.
+   * - ``o_ndmreset``
+     - out
+     - The ``ndmreset`` bit, wired to ``i_ndmreset`` of every cluster.
+   * - ``o_halt_req``, ``o_resume_req``
+     - out
+     - Per hart. The halt request is a level and the resume request a
+       one-cycle pulse.
+   * - ``i_halted``, ``i_unavailable``
+     - in
+     - Per hart, from the clusters.
+   * - ``o_reg_valid``, ``o_reg_write``, ``o_reg_num``, ``o_reg_wdata``
+     - out
+     - Register access, a one-cycle pulse to one hart. The other fields are
+       shared by all harts.
+   * - ``i_reg_done``, ``i_reg_rdata``, ``i_reg_err``
+     - in
+     - Answer of the addressed hart.
+   * - ``o_sba_*``, ``i_sba_*``
+     - both
+     - The memory tile's system bus port.
+
+Run control
+~~~~~~~~~~~
+
+Each hart has a halt request bit, which ``dmcontrol`` sets or clears for
+the selected hart and which goes straight to the core. The core halts from
+any state, and out of reset it halts before its first fetch with ``dpc`` at
+the boot address. We keep the request up through a cluster reset, so the
+usual halt-on-reset sequence (set ``haltreq``, pulse ``ndmreset``, wait for
+``allhalted``) works without ``hasresethaltreq``.
+
+Resume is a pulse, not a level. The core resumes in the cycle it sees the
+pulse while halted, and with ``dcsr.step`` it halts again a few cycles later.
+A level held until the debugger saw the hart running could reach the core a
+second time after such a quick re-halt, and the core would then run past the
+step. For example, with one register stage each way in the cluster, a level
+would still reach the core for three cycles after it had left halt. The pulse
+goes out once per request and is held back while an abstract command is in
+flight, because the core ignores a resume in the cycle of a register access.
+``resumeack`` is set when the hart is next seen not halted.
+
+A hart is unavailable while its cluster is in reset. We also treat every
+hart as unavailable while ``ndmreset`` is set, so the status is right even
+before the cluster's own reset register has caught up.
+
+Abstract commands
+~~~~~~~~~~~~~~~~~
+
+The command machine has two states. On a legal command to a halted hart it
+sends one register request with the register number and ``data0``, then
+waits for ``done`` from that hart with no time limit. The core answers in
+the next cycle, and the cluster may add register stages in each direction.
+The wait ends early with ``cmderr`` = 4 if the hart becomes unavailable,
+because a core in reset never answers. Note that the core's clock must be
+running while a request is in flight, so the clock-gating work must keep a
+halted core's clock enabled while ``i_dbg_reg_valid`` or its answer is
+pending.
+
+The command machine and the system bus engine run on the block reset only.
+Clearing ``dmactive`` resets the registers, but a register access or bus
+access in flight still finishes, and its result is dropped. This keeps
+``o_reg_valid`` and the bus handshake clean, which a reset in mid-handshake
+would not.
+
+System bus access
+~~~~~~~~~~~~~~~~~
+
+``fm_debug_sba`` holds ``sbcs``, ``sbaddress0`` and ``sbdata0`` and one
+request at a time toward the memory tile. The request address and data are
+latched in their own registers, so they stay stable on the port while
+``sbaddress0`` moves or is reset. Size and alignment are checked before
+anything reaches the bus. An error response from the tile sets ``sberror``
+to 2 and leaves ``sbaddress0`` where it was, so the debugger can see which
+word failed.
+
+Tests
+~~~~~
+
+``make test-debug`` builds ``tb_debug`` twice: the large build (16 harts)
+with the harts answering directly, and the small build (4 harts) with two
+register stages each way between the debug module and the harts. Each runs
+on three seeds from random flop state with assertions on. The bench drives
+only the APB port. A hart model follows the core's debug protocol (halt
+from any state, halt before fetch at the boot address, register answers one
+cycle after the request plus a programmable delay, single step, cluster
+reset with a random hold). A system bus model adds random ready, random
+latency and error responses for ``0x4000_0000`` to ``0x4FFF_FFFF``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it covers
+   * - Register values after reset
+     - Reset values, one wait state per DMI access and none elsewhere,
+       unimplemented registers, PSLVERR beyond DMI register 127 and for a
+       partial write, hartsel width, nonexistent harts, ``havereset`` and
+       ``ackhavereset``
+   * - Halt and resume of every hart
+     - Halt, ``dpc`` and cause, halt before fetch enable at the boot
+       address, ``haltsum0``, resume and ``resumeack``, resume of a running
+       hart
+   * - Abstract GPR and CSR access
+     - Every GPR written and read back, ``x0``, ``mscratch``, ``dpc``, a
+       command without transfer
+   * - Unsupported and failing commands
+     - ``cmderr`` 2, 3 and 4 for every unsupported field and for registers
+       the core rejects, a command ignored while ``cmderr`` is set, ``cmderr``
+       1 for accesses while busy with a slow hart
+   * - Single step
+     - Three steps with ``dcsr.step``, cause 4 each time
+   * - System bus access
+     - Single reads and writes, autoincrement bursts with
+       ``sbreadondata``, an error response, no access while ``sberror`` is
+       set, misaligned and unsupported sizes, ``sbbusyerror``
+   * - ndmreset pulse
+     - Every cluster reset once, the debug module, APB block and system bus
+       keep working, halt on reset at the boot address, ``havereset``
+   * - Stopped cluster
+     - A command cut off by the stop, unavailable status, commands and
+       resume to an unavailable hart, a halt request that takes effect when
+       the cluster restarts
+   * - dmactive cleared in mid-operation
+     - Halt requests dropped, registers reset, a bus read in flight dropped
+       while ``sbbusy`` stays set
+   * - Random operations
+     - 150 random halts, resumes, GPR writes and reads, bus reads and
+       writes with errors, under random hart delay, bus ready and latency,
+       checked against shadow copies
+   * - Block reset in mid-traffic
+     - Reset with a command and a bus read in flight and a DMI read
+       waiting, which completes in the first cycle after the reset, then
+       accesses at once
+
+Reset and power
+---------------
+
+Reset is synchronous, so a unit whose clock is gated cannot be reset. The
+EBP therefore asserts the cluster reset with the clocks running, long
+enough to reach every flop, before it gates them and accepts a Q-channel
+request. On the way out it enables the clocks a cycle before it releases
+the reset.
+
+Protocol models
+---------------
+
+We model-check two protocols before their RTL exists. The mesh model
+(``dv/murphi/mesh_protocol.m``) works at message level. Two clusters, each with
+the requester and serving sides of its NI, talk to each other and to the memory
+tile over both virtual networks. The TCDM model (``dv/murphi/tcdm_bank.m``)
+runs one bank cycle by cycle, with its SRAM, its reservation table and three
+ports contending for it. Both run with Rumur through ``make model``, and
+``make model-counterexample`` runs the failing variants.
+
+Mesh model
+~~~~~~~~~~
+
+Each destination has one channel per virtual network, with a flit buffer, a
+credit counter and a count of credits on their way back. A sender that has
+placed the head of a multi-flit packet holds the channel until the tail, as a
+packet holds its VC. Requesters issue read bursts (one request flit, head and
+one data flit in the response) and write bursts (head and one data flit, one
+response flit), so every packet kind that can be cut by a reset is present.
+A flit that the receiver does not expect in its state stops the run.
+
+Ghost state marks every message of a cluster as stale when that cluster enters
+reset. The NI itself sees only the tag and epoch bit.
+
+The model checks these properties:
+
+* Credits plus buffered flits plus returning credits equal the buffer depth on
+  every channel.
+* Every request issued is owed exactly one response. The NI's outstanding
+  count per epoch equals the requests found in the mesh and in the servers.
+* A response accepted as live belongs to a request that is waiting for it, came
+  from the endpoint that request went to and has the right opcode. A stale
+  response is never accepted, and a live one is never absorbed.
+* Every response flit lands in room that its request reserved.
+* Padded write data never reaches a target as the data of a live request.
+* With issue and reset stopped in any state, everything drains back to an idle
+  system. A state that cannot move is reported as a deadlock.
+
+TCDM model
+~~~~~~~~~~
+
+Each rule firing is one clock cycle. Idle ports may present a request, the bank
+answers the request in S2, lets the request in S1 access the SRAM, and grants
+one new request by round robin unless a read-modify-write holds the bank.
+Port 0 is hart 0 (AMO, LR and SC), port 1 is hart 1 (store, byte store, AMO,
+LR and SC) and port 2 is the DMA (word store). Word 0 is reached by every
+request, and word 1 only by LR and SC, so that a reservation is also checked
+against its address. Each port stores its own value, so a lost write shows.
+
+A reference model applies every request atomically at its grant, which is the
+serial order the bank promises. The model checks these properties:
+
+* Load, LR and AMO data and the SC result equal the reference.
+* Memory and the reservation table equal the reference whenever the pipeline
+  is empty.
+* Each port gets exactly one response per granted request, in grant order.
+* The SRAM is never read and written in the same cycle.
+* A request is granted within 4 cycles of being presented.
+
+Results
+~~~~~~~
+
+The runs below were measured with ``make model`` on the shared 8-core machine,
+with two verifier threads and the generated C compiled with
+``-O2 -mcx16``. The mesh time varied with machine load over two runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Rules fired
+     - Time
+     - Verdict
+   * - ``mesh_protocol``
+     - 2 clusters and memory tile, 1 tag per requester, 1 flit per channel
+     - 1,727,776
+     - 8,502,176
+     - 55 to 76 s
+     - No error
+   * - ``tcdm_bank``
+     - 1 bank, 2 words, 2 harts and DMA
+     - 157,034
+     - 1,583,902
+     - 31 s
+     - No error
+   * - ``mesh_protocol`` without the reset hold
+     - as above
+     - n/a
+     - n/a
+     - under 1 s
+     - Counterexample CE-1
+   * - ``tcdm_bank`` without the RMW hold
+     - as above
+     - n/a
+     - n/a
+     - under 1 s
+     - Counterexample CE-2
+
+A run that stops with an error, or gives no verdict within 300 s, fails
+``make model``. As a check of the deadlock search, we also made the serving
+side wait for its own request buffer to empty before it sends a response. That
+variant reported a deadlock after five steps.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mesh model was cut down after a first version with two tags per requester
+and both clusters resetting did not finish within five minutes. It leaves out
+the following:
+
+* routers, hops, XY routing and the two VCs of each network (one channel per
+  destination and network stands for the whole path),
+* more than one flit of buffering per channel and more than one tag per
+  requester,
+* bursts longer than one data beat and single-word packets,
+* reset of cluster 1, which mirrors cluster 0, and block reset, which resets
+  the mesh too,
+* data values (ghost bits check message identity instead), and ordering of
+  several requests to one word, because each channel is a FIFO and each server
+  takes one request at a time,
+* the AXI bridge, its ID remapping and its reorder buffer, system bus accesses
+  from the memory tile, the Q-channel drain, and router clock gating.
+
+The TCDM model leaves out the following:
+
+* more than one bank, the crossbar, and lane and NI ports (the DMA port stands
+  for every master that is not a hart),
+* plain loads (LR uses the same read path), AMO kinds other than add, and
+  partial-word writes from the DMA,
+* stores to word 1 other than SC, and values wider than two bits,
+* bank clock gating and reset.
+
+The rules these models settled are part of the interface specification, under protocol rules.
