@@ -128,7 +128,7 @@ list in the README repeats every row that is not yet covered.
      - The targets are held on the large build. The small build's figures
        are reported.
      - Softmax measurement on the large build in ``make test``
-     - open: the top-level ``softmax_target`` takes 309 cycles. The vector unit alone takes 234 (``make test-vector``).
+     - open: the top-level ``softmax_target`` takes 309 cycles. The vector unit alone takes 237 (``make test-vector``).
    * - DR-13
      - Always-on activity counters use most of the gating allowance.
      - minor
@@ -199,4 +199,6 @@ list in the README repeats every row that is not yet covered.
        writes only the elements before the first error.
      - ``make test-vector`` (overlapping indexed load with an error
        response)
-     - open
+     - passes. The restart gives the undisturbed result. Rows commit in
+       order and an error stops the commit, which alone already keeps
+       element 5 from being written.

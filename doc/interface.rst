@@ -1842,5 +1842,7 @@ interface, every outstanding remote load and every vector queue, pipe and
 load-store unit of the cluster have drained, then asserts the cluster
 reset, gates its clocks and drives ``QACCEPTn`` low. A wake cause
 (event, enabled interrupt or debug halt request) that arrives during the
-drain turns the answer into a deny. When ``QREQn`` rises again the clocks
+drain turns the answer into a deny. A failed posted store of any core also denies,
+whatever that core's interrupt enables. On accept the cluster reset is
+held for four cycles with the clocks running before the clocks stop. When ``QREQn`` rises again the clocks
 are enabled, the cluster reset is released and the cores boot.

@@ -81,7 +81,7 @@ the customer's requirements.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 234 cycles | `make test-vector` |
+| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 237 cycles (small build: 488) | `make test-vector` |
 | Softmax, same row at the top level, including instruction fetch | 256 cycles | 309 cycles (missed) | `make test-top` (`softmax_target`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64x64x64 INT8 GEMM | 75% of peak | not measured | none yet |
@@ -92,6 +92,7 @@ the customer's requirements.
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.1 the other way) | `make test-dma` |
 | `fm_core` at the slow corner before placement | no negative slack | 44,107 cells, worst +583.9 ps | `make synth SYN_TOP=fm_core` |
 | `fm_router` at the slow corner before placement | no negative slack | 30,512 cells, worst +1089.9 ps, measured before its buffer gates took the test enable | `make synth SYN_TOP=fm_router` |
+| `fm_vector` at the slow corner before placement | no negative slack | about 450,000 cells, worst +316.5 ps | `make synth SYN_TOP=fm_vector` |
 | `fm_tcdm` at the slow corner before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps | `make synth SYN_TOP=fm_tcdm` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
@@ -126,8 +127,6 @@ Work may land with the items below. A release has none of them.
   and twice in a row, a halt of a core waiting at a barrier, a Q-channel
   request with vector work queued, and a remote gather. The design review
   table says which unit tests cover them meanwhile.
-- The restart case of an indexed load that overwrites its index register
-  after an error response (design review R-4) has no test yet.
 - `make formal`: the router packet-order proof does not pass. The formal
   stand-in of the clock gate ignores its enable, and the router's buffer
   entries are now written through clock gates. The other five proofs pass.
