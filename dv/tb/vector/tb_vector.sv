@@ -594,8 +594,9 @@ module tb_vector;
     $finish;
   end
 
+  // A full run takes about 30,000 cycles, so 200,000 cycles means a hang
   initial begin
-    #200ms;
+    #2us;
     $display("vector: %0d passed, %0d failed", passed, failed + 1);
     $fatal(1, "watchdog time-out");
   end
