@@ -131,8 +131,9 @@ Work may land with the items below. A release has none of them.
   stand-in of the clock gate ignores its enable, and the router's buffer
   entries are now written through clock gates. The other five proofs pass.
   Formal and coverage are not yet part of CI.
-- The vector unit's mutants are not in CI: M28 did not finish within the
-  wall-clock limit of the mutant run, and M30 survives.
+- The vector unit's mutants are not in CI because M30 survives: it sets the
+  multiply pipe's valid bit during reset, and no test sees the stray write
+  it makes into the register file after reset.
 - `make synth` of the whole top and `make pnr` of the real units have not
   been run. The netlist has not yet run a top-level test.
 - CI takes far longer than the ten minutes aimed at, mostly in the Yosys
