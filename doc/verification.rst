@@ -296,20 +296,25 @@ Results
      - 52 passed, 0 failed
      - Both builds, lockstep on every program test except ``block_reset``
        (end state), and every planted fault reported.
-   * - ``make test-top``
-     - not run
-     - The RTL of the memory tile does not elaborate yet.
+   * - ``make test-top``, seed 1
+     - large 18 passed, 2 failed; small 14 passed, 1 failed
+     - End-state comparison. The failures are the known issues below.
 
 Known issues
 ------------
 
-* The commit and store trace ports do not exist in ``fm_core`` and
-  ``fm_vector`` yet, so ``test-top`` compares end states only.
-* In lockstep the reference model takes an interrupt as soon as it is
-  pending, which is earlier than the RTL. Tests with asynchronous
-  interrupts need the model to hold them until the RTL takes one.
+* ``qchannel_deny_error`` fails on both builds. The test reads the trap
+  cause that the handler stores before the handler, still being fetched
+  from DRAM, can have stored it. The deny and the interrupt come in time.
+* ``softmax_target`` measures 309 cycles against the 256-cycle target. The
+  window includes cold instruction-cache misses.
+* ``TOP_TRACE=1`` builds with the commit and store traces of ``fm_core`` and
+  ``fm_vector``, and ``tiles``, ``ordering``, ``random_1`` and ``random_2``
+  pass in lockstep on the small build. It stays off by default: the softmax
+  tests read ``mcycle``, which never matches the model, ``traffic`` polls a
+  DMA status whose timing the model does not have, and the model takes an
+  interrupt as soon as it is pending, earlier than the RTL, so
+  ``random_errors_*`` needs the model to hold it.
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
-  the clock-gating and GEMM measurements (DR-13, DR-14) and the DMA
-  throughput (DR-17) have no top-level test yet. They need the debug
-  module window and an enable hook that the harness does not have.
-* R-2 with vector work still queued in a core in WFI is not covered.
+  the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
+  request with vector work queued (R-2) have no top-level test yet.
