@@ -14,7 +14,6 @@ slang_param_large :=
 slang_param_small := -G SMALL=1
 
 TEST_TARGETS :=
-UNIT_TARGETS :=
 
 .PHONY: all ci ci-static ci-dynamic mutants lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
