@@ -223,15 +223,10 @@ instruction. At the end every core writes its registers, vector registers,
 windows and trap log into a signature, which is compared with the
 reference.
 
-The ``test-top-standin`` target runs the same tests, and also
-``planted_*`` cases, against a behavioural stand-in with the ports of
-``fm_top``. The stand-in runs the reference model as its harts, puts their
-DRAM stores, fetches and a random read and write load on the AXI port,
-and answers APB and the Q-channels. Each planted case puts one fault into
-it (a flipped register write, a burst across 4 KiB, a changed AW address
-under backpressure, a read that overlaps an outstanding write, a wrong
-WLAST, QACCEPTn raised while stopped, a corrupted DMA result, a stray
-interrupt, a hang) and passes only when the harness reports that fault.
+The RTL is the only design the harness runs. Its own checkers (the AXI
+protocol and hold rules, the Q-channel handshake, the interrupt monitor and
+the watchdog) fire only when the RTL breaks a rule, so what they catch is
+shown by the mutant rows whose test is a top-level one.
 
 Cover points
 ------------

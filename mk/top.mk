@@ -11,9 +11,16 @@ TOP_RANDOM_SEEDS_small := 1 2
 TOP_ERROR_SEEDS_large := 1 2
 TOP_ERROR_SEEDS_small := 1
 
-TOP_TESTS_COMMON := apb_registers softmax_random softmax_equal softmax_dominant tiles ordering traffic \
-	block_reset qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
-TOP_TESTS_large := $(TOP_TESTS_COMMON) softmax_target $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
+# Each test group of the harness lists its cases here, one block per file of dv/harness
+TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
+TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
+TOP_TESTS_KERNELS_LARGE := softmax_target
+TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
+TOP_TESTS_MESH :=
+TOP_TESTS_DEBUG :=
+
+TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
+TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
@@ -30,18 +37,17 @@ TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
 
-TOP_HARNESS_SOURCES := $(filter-out %/fm_standin.cpp,$(wildcard dv/harness/*.cpp))
+TOP_HARNESS_SOURCES := $(wildcard dv/harness/*.cpp)
 TOP_MODEL_SOURCES := $(filter-out dv/model/fm_model_main.cpp,$(wildcard dv/model/fm_model_*.cpp)) \
 	dv/model/fm_nlu_model.cpp
-TOP_HEADERS := $(wildcard dv/harness/*.h dv/harness/standin/*.h dv/model/*.h)
+TOP_HEADERS := $(wildcard dv/harness/*.h dv/model/*.h)
 TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
-TOP_STANDIN := dv/harness/standin/fm_standin_top.sv dv/harness/standin/fm_standin.cpp
 
 TOP_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut
 top_small_large := 0
 top_small_small := 1
-top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/harness/standin -I$(CURDIR)/dv/model \
+top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
 	-DFM_SMALL=$(top_small_$(1))
 top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_commit_monitor.sv \
 	fm_dv_vector_store_monitor.sv fm_dv_trace_bind.sv))
@@ -49,7 +55,7 @@ top_trace_define := $(if $(filter 1,$(TOP_TRACE)),-DFM_DV_TRACE)
 top_waves_flags := $(if $(filter 1,$(TOP_WAVES)),--trace-fst)
 top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
 
-.PHONY: test-top test-top-large test-top-small test-top-standin top-harness
+.PHONY: test-top test-top-large test-top-small top-harness
 
 $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
@@ -58,16 +64,6 @@ $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
-	cp $(@D)/obj/Vfm_dut $@
-
-$(TOP_BUILD)/standin-%/Vfm_dut: rtl/pkg/fm_pkg.sv $(TOP_STANDIN) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) \
-		$(TOP_HEADERS) mk/top.mk
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj rtl/pkg/fm_pkg.sv \
-		dv/harness/standin/fm_standin_top.sv --top-module fm_standin_top -GSMALL=$(top_small_$*) \
-		-CFLAGS "$(call top_cflags,$*) -DFM_STANDIN -DFM_DV_TRACE $(top_waves_define)" \
-		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) dv/harness/standin/fm_standin.cpp) \
-		> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
 
 # Random programs, one source for both builds
@@ -120,15 +116,3 @@ test-top-large: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS
 test-top-small: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
 	@rm -f $(TOP_BUILD)/top-small/cover.txt
 	$(call top_run,top,$(call top_jobs,top,small,$(TOP_TESTS_small)))
-
-# The harness against its behavioural stand-in, and the faults it must catch
-TOP_PLANTED := planted_register_write planted_cross_4k planted_unstable_address planted_overlap \
-	planted_write_last planted_qchannel planted_memory planted_interrupt planted_hang
-TOP_TESTS_standin_large := $(TOP_TESTS_large) $(TOP_PLANTED)
-TOP_TESTS_standin_small := $(TOP_TESTS_small) $(TOP_PLANTED)
-
-test-top-standin: $(TOP_BUILD)/standin-large/Vfm_dut $(TOP_BUILD)/standin-small/Vfm_dut $(TOP_PROGRAMS) \
-		$(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/standin-*/cover.txt
-	$(call top_run,standin,$(call top_jobs,standin,large,$(TOP_TESTS_standin_large)) \
-		$(call top_jobs,standin,small,$(TOP_TESTS_standin_small)))

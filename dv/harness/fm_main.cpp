@@ -7,12 +7,7 @@
 #include "fm_tests.h"
 #include "verilated.h"
 
-#ifdef FM_STANDIN
-#include "fm_standin.h"
-#define FM_DUT_NAME "standin"
-#else
 #define FM_DUT_NAME "top"
-#endif
 
 namespace {
 
@@ -81,9 +76,6 @@ int main(int argc, char **argv) {
   std::string details;
   {
     fmh::Sim sim(context, test_seed(options.seed, options.test), options.waves);
-#ifdef FM_STANDIN
-    fmh::standin_hooks() = fmh::StandinHooks{&sim.dram, &sim.env, fmh::Fault::kNone};
-#endif
     try {
       details = test.body(sim, options);
       sim.check_errors();
@@ -97,9 +89,6 @@ int main(int argc, char **argv) {
                   static_cast<unsigned long long>(sim.env.error_count - sim.env.errors.size()));
     }
     write_cover(options, sim);
-#ifdef FM_STANDIN
-    fmh::standin_hooks() = fmh::StandinHooks{};
-#endif
   }
   std::printf("%s: %s %s\n", label.c_str(), passed ? "PASS" : "FAIL", details.c_str());
   return passed ? 0 : 1;

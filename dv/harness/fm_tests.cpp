@@ -1,140 +1,18 @@
 // Top-level test cases
-#include "fm_tests.h"
+#include "fm_test_util.h"
 
 #include <algorithm>
 #include <cmath>
 
-#ifdef FM_STANDIN
-#include "fm_standin.h"
-#endif
-
 namespace fmh {
 
 namespace {
-
-constexpr uint32_t kSlvErrBase = 0xA0000000u;
-constexpr uint32_t kDecErrBase = 0xA0001000u;
-constexpr uint32_t kErrorWindow = 0x1000;
-constexpr double kSoftmaxBound = 1.0 / 128;
-constexpr unsigned kSoftmaxTarget = 256;
-constexpr unsigned kRow = 256;
 
 // Signature layout written by gen_random.py
 constexpr uint32_t kRandomWindows = 4 * 1024;
 constexpr uint32_t kRandomSignature = 5120;
 constexpr uint32_t kRandomTrapArea = 128;
 constexpr uint32_t kRandomLogEntries = 32;
-
-uint32_t cluster_harts(unsigned cluster) { return ((1u << kBuild.cores) - 1) << (cluster * kBuild.cores); }
-
-class Program {
- public:
-  explicit Program(const std::string &path) : path_(path) {
-    std::string error;
-    if (!image.read(path, error)) throw TestFailure(error);
-  }
-
-  uint32_t symbol(const std::string &name) const {
-    uint32_t value = 0;
-    if (!image.symbol(name, value)) throw TestFailure(format("%s has no symbol %s", path_.c_str(), name.c_str()));
-    return value;
-  }
-
-  fm::ElfImage image;
-
- private:
-  std::string path_;
-};
-
-// A program on the RTL with the reference model beside it. The reference runs
-// in lockstep where the RTL reports its commits, and otherwise runs freely at
-// boot so that end states can be compared.
-class ProgramRun {
- public:
-  ProgramRun(Sim &sim, const std::string &path, bool use_reference = true, bool allow_lockstep = true)
-      : program(path), sim_(sim), use_reference_(use_reference) {
-    lockstep_ = use_reference && allow_lockstep && Reference::trace_available();
-    if (lockstep_) sim_.reference.enable_lockstep();
-    for (const fm::Segment &segment : program.image.segments) {
-      sim_.dram.write(segment.address, segment.data.data(), segment.data.size());
-    }
-    sim_.reference.load(program.image);
-    sim_.dram.clear_mailbox();
-  }
-
-  // Writes the same bytes into DRAM and the reference
-  void preload(uint32_t address, const void *data, size_t length) {
-    sim_.dram.write(address, data, length);
-    sim_.reference.write(address, data, length);
-  }
-
-  void boot(uint32_t fetch_mask, uint32_t irq_mask = 0) {
-    for (unsigned c = 0; c < kBuild.clusters; ++c) {
-      if (irq_mask >> c & 1) sim_.apb_write(apb_irq_mask(c), 1);
-    }
-    sim_.apb_write(kApbBootAddr, program.image.entry);
-    sim_.apb_write(kApbFetchEn, fetch_mask);
-    if (!use_reference_ || lockstep_) return;
-    std::string reason;
-    if (!sim_.reference.run(kReferenceSteps, reference_exit_, reason)) throw TestFailure("reference: " + reason);
-  }
-
-  uint32_t finish(uint64_t limit) {
-    sim_.wait([this] { return sim_.dram.mailbox_written(); }, limit, "the test mailbox write");
-    const uint32_t code = sim_.dram.mailbox_value() >> 1;
-    if (lockstep_) {
-      sim_.reference.finish();
-      sim_.check_errors();
-      if (sim_.reference.traced_commits() == 0) throw TestFailure("lockstep: no commit trace arrived from the RTL");
-      if (!sim_.reference.finished(reference_exit_)) {
-        throw TestFailure("lockstep: the reference has not reached the mailbox");
-      }
-    }
-    if (use_reference_ && code != reference_exit_) {
-      throw TestFailure(format("exit code %u, reference %u", code, reference_exit_));
-    }
-    return code;
-  }
-
-  void compare(const std::string &begin, const std::string &end) {
-    if (!use_reference_) return;
-    const uint32_t first = program.symbol(begin);
-    const uint32_t last = program.symbol(end);
-    std::vector<uint8_t> rtl(last - first);
-    std::vector<uint8_t> model(last - first);
-    sim_.dram.read(first, rtl.data(), rtl.size());
-    sim_.reference.read(first, model.data(), model.size());
-    size_t differences = 0;
-    size_t at = 0;
-    for (size_t i = 0; i < rtl.size(); ++i) {
-      if (rtl[i] != model[i] && differences++ == 0) at = i;
-    }
-    if (differences) {
-      throw TestFailure(format("%zu bytes of %s differ from the reference, first at 0x%08x (0x%02x, reference 0x%02x)",
-                               differences, begin.c_str(), first + static_cast<uint32_t>(at), rtl[at], model[at]));
-    }
-  }
-
-  std::string mode() const {
-    if (!use_reference_) return "self-checked";
-    if (lockstep_) return format("lockstep (%llu commits)", static_cast<unsigned long long>(sim_.reference.commits_checked()));
-    return "end state";
-  }
-
-  Program program;
-
- private:
-  static constexpr uint64_t kReferenceSteps = 20000000;
-
-  Sim &sim_;
-  bool use_reference_;
-  bool lockstep_ = false;
-  uint32_t reference_exit_ = 0;
-};
-
-std::string program_path(const Options &options, const std::string &name) {
-  return options.sw_dir + "/" + name + ".elf";
-}
 
 // Host register block
 
@@ -190,100 +68,6 @@ std::string test_apb_registers(Sim &sim, const Options &) {
   }
   expect(kApbFetchEn, 0, "FETCH_EN at the end");
   return format("%u register checks", checked);
-}
-
-// Softmax
-
-enum class RowKind { kRandom, kEqual, kDominant };
-
-std::vector<int16_t> make_row(RowKind kind, Random &random) {
-  std::vector<int16_t> row(kRow);
-  switch (kind) {
-    case RowKind::kRandom:
-      for (int16_t &x : row) x = static_cast<int16_t>(static_cast<int32_t>(random.range(0, 4095)) - 2048);
-      break;
-    case RowKind::kEqual: {
-      const int16_t value = static_cast<int16_t>(static_cast<int32_t>(random.range(0, 4095)) - 2048);
-      std::fill(row.begin(), row.end(), value);
-      break;
-    }
-    case RowKind::kDominant: {
-      const int32_t top = static_cast<int32_t>(random.range(0, 1024)) - 512;
-      for (int16_t &x : row) x = static_cast<int16_t>(top - static_cast<int32_t>(random.range(5 * 256, 7 * 256)));
-      row[random.range(0, kRow - 1)] = static_cast<int16_t>(top);
-      break;
-    }
-  }
-  return row;
-}
-
-std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 400000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/softmax"));
-  const std::vector<int16_t> row = make_row(kind, sim.env.random);
-  run.preload(run.program.symbol("softmax_input"), row.data(), row.size() * 2);
-  sim.irq.allowed = 1;
-  run.boot(1, 1);
-
-  const uint32_t code = run.finish(300000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  run.compare("softmax_output", "softmax_output_end");
-
-  // The line comes up with HOST_IRQ and goes down once the host clears it
-  sim.wait([&] { return sim.irq.level(0); }, 500, "o_irq of cluster 0");
-  const uint32_t status = sim.apb_read(apb_irq_status(0));
-  if (!(status & 1)) throw TestFailure(format("IRQ_STATUS of cluster 0 is 0x%x with o_irq high", status));
-  sim.apb_write(apb_irq_status(0), status);
-  sim.wait([&] { return !sim.irq.level(0); }, 16, "o_irq of cluster 0 to fall after IRQ_STATUS was cleared");
-  if (sim.apb_read(apb_irq_status(0)) != 0) throw TestFailure("IRQ_STATUS of cluster 0 did not clear");
-
-  // float64 reference
-  std::vector<uint16_t> output(kRow);
-  sim.dram.read(run.program.symbol("softmax_output"), output.data(), kRow * 2);
-  const double top = *std::max_element(row.begin(), row.end()) / 256.0;
-  double sum = 0.0;
-  for (int16_t x : row) sum += std::exp(x / 256.0 - top);
-  double worst = 0.0;
-  unsigned worst_index = 0;
-  for (unsigned i = 0; i < kRow; ++i) {
-    const double exact = std::exp(row[i] / 256.0 - top) / sum;
-    const double error = std::fabs(output[i] / 32768.0 - exact);
-    if (error > worst) {
-      worst = error;
-      worst_index = i;
-    }
-  }
-  if (worst > kSoftmaxBound) {
-    throw TestFailure(format("probability %u is %.6f, float64 gives %.6f, off by %.2e", worst_index,
-                             output[worst_index] / 32768.0,
-                             std::exp(row[worst_index] / 256.0 - top) / sum, worst));
-  }
-
-  uint32_t cycles[2];
-  sim.dram.read(run.program.symbol("softmax_cycles"), cycles, sizeof(cycles));
-  const uint32_t elapsed = cycles[1] - cycles[0];
-  if (target && elapsed > kSoftmaxTarget) {
-    throw TestFailure(format("softmax took %u cycles from first load to last store, target %u", elapsed,
-                             kSoftmaxTarget));
-  }
-  return format("cycles=%u worst=%.2e compare=%s", elapsed, worst, run.mode().c_str());
-}
-
-// Programs that check themselves and leave a region to compare
-
-std::string run_compared(Sim &sim, const Options &options, const std::string &name, uint32_t fetch_mask,
-                         const std::string &begin, const std::string &end, uint64_t limit) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = limit + 100000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, name));
-  run.boot(fetch_mask);
-  const uint32_t code = run.finish(limit);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  run.compare(begin, end);
-  return format("cycles=%llu compare=%s", static_cast<unsigned long long>(sim.env.cycle), run.mode().c_str());
 }
 
 std::string test_random(Sim &sim, const Options &options, unsigned seed, bool errors) {
@@ -389,261 +173,9 @@ std::string test_block_reset(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(first.cycle - enabled), run.mode().c_str());
 }
 
-// Q-channel
-
-constexpr unsigned kPowerMarks = 2;
-constexpr uint32_t kPowerMark = 0x600D0000u;
-
-constexpr uint32_t kAddiA0 = 0x00000513u;
-constexpr uint32_t kRebootCode = 0x55;
-constexpr uint32_t kPostedStoreIrq = 0x80000010u;
-
-struct PowerProgram {
-  uint32_t boots;
-  uint32_t woken;
-  uint32_t marks;
-  uint32_t mode;
-  uint32_t trap_cause;
-  uint32_t reboot_code;
-};
-
-PowerProgram power_symbols(const ProgramRun &run) {
-  const Program &program = run.program;
-  return {program.symbol("power_boots"), program.symbol("power_woken"),      program.symbol("power_marks"),
-          program.symbol("power_mode"),  program.symbol("power_trap_cause"), program.symbol("power_reboot_code")};
-}
-
-void wait_for_sleep(Sim &sim, const PowerProgram &symbols) {
-  sim.wait(
-      [&] {
-        for (unsigned k = 0; k < kBuild.cores; ++k) {
-          for (unsigned i = 0; i < kPowerMarks; ++i) {
-            if (sim.dram.read32(symbols.marks + 4 * (kPowerMarks * k + i)) != kPowerMark + k) return false;
-          }
-        }
-        return true;
-      },
-      400000, "the posted stores of every core");
-  // The wait loads follow the stores within a few instructions
-  sim.run(500);
-}
-
-QState answer(Sim &sim, unsigned cluster, uint64_t limit) {
-  sim.wait([&] { return sim.qchannel.state(cluster) != QState::kRequest; }, limit, "a Q-channel answer");
-  return sim.qchannel.state(cluster);
-}
-
-std::string test_qchannel_stop(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
-  const PowerProgram symbols = power_symbols(run);
-  run.boot(cluster_harts(0));
-  wait_for_sleep(sim, symbols);
-
-  const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
-  const uint64_t accepted = sim.env.cycle - requested;
-  if ((sim.apb_read(kApbQState) & 3) != 2) throw TestFailure("QSTATE does not show cluster 0 stopped");
-
-  const uint64_t reads = sim.dram.reads_accepted();
-  const uint64_t writes = sim.dram.writes_accepted();
-  sim.run(300);
-  if (sim.dram.reads_accepted() != reads || sim.dram.writes_accepted() != writes) {
-    throw TestFailure("AXI traffic while the only running cluster is stopped");
-  }
-
-  // New code behind the boot path, which a cache that kept its lines over the
-  // stop would miss
-  sim.dram.write32(symbols.reboot_code, kAddiA0 | kRebootCode << 20);
-
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
-  if ((sim.apb_read(kApbQState) & 3) != 0) throw TestFailure("QSTATE does not show cluster 0 running");
-
-  const uint32_t code = run.finish(400000);
-  if (code != kRebootCode) {
-    throw TestFailure(format("the program ended with code %u, the rewritten boot path gives %u", code, kRebootCode));
-  }
-  const uint32_t boots = sim.dram.read32(symbols.boots);
-  if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
-  return format("accepted %llu cycles after QREQn, rebooted into rewritten code",
-                static_cast<unsigned long long>(accepted));
-}
-
-std::string test_qchannel_deny_event(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.dram.hold_writes = true;
-  sim.budget = 1000000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
-  const PowerProgram symbols = power_symbols(run);
-  run.boot(cluster_harts(0));
-  wait_for_sleep(sim, symbols);
-
-  sim.qchannel.request(0);
-  sim.run(200);
-  if (sim.qchannel.state(0) != QState::kRequest) {
-    throw TestFailure(format("answered %s with posted stores still waiting for their responses",
-                             qstate_name(sim.qchannel.state(0))));
-  }
-  sim.apb_write(apb_doorbell(0), 1);
-  if (answer(sim, 0, 5000) != QState::kDenied) throw TestFailure("a doorbell during the drain did not deny the request");
-  if ((sim.apb_read(kApbQState) & 3) != 3) throw TestFailure("QSTATE does not show cluster 0 denied");
-
-  sim.dram.hold_writes = false;
-  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
-
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  const uint32_t boots = sim.dram.read32(symbols.boots);
-  const uint32_t woken = sim.dram.read32(symbols.woken);
-  if (boots != 1) throw TestFailure(format("cluster 0 booted %u times after a denied request", boots));
-  if (!(woken & 1)) throw TestFailure(format("core 0 saw doorbell bits 0x%x, expected bit 0", woken));
-  return "denied by the doorbell, core 0 woke afterwards";
-}
-
-std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
-  sim.dram.hold_writes = true;
-  sim.dram.hold_okay_writes = true;
-  sim.budget = 1000000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
-  const PowerProgram symbols = power_symbols(run);
-  sim.dram.write32(symbols.mode, 1);
-  run.boot(cluster_harts(0));
-  wait_for_sleep(sim, symbols);
-
-  sim.qchannel.request(0);
-  sim.run(200);
-  if (sim.qchannel.state(0) != QState::kRequest) {
-    throw TestFailure(format("answered %s with posted stores still waiting for their responses",
-                             qstate_name(sim.qchannel.state(0))));
-  }
-  sim.dram.hold_writes = false;
-  if (answer(sim, 0, 5000) != QState::kDenied) {
-    throw TestFailure("a posted store failing during the drain did not deny the request");
-  }
-  sim.dram.hold_okay_writes = false;
-  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
-
-  const uint32_t cause = sim.dram.read32(symbols.trap_cause);
-  if (cause != kPostedStoreIrq) throw TestFailure(format("core 0 took mcause 0x%08x, expected 0x%08x", cause,
-                                                         kPostedStoreIrq));
-  sim.apb_write(apb_doorbell(0), 1);
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  if (sim.dram.read32(symbols.boots) != 1) throw TestFailure("cluster 0 rebooted after a denied request");
-  return "denied by the failed store's interrupt, which core 0 then took";
-}
-
-std::string test_qchannel_power_request(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
-  const PowerProgram symbols = power_symbols(run);
-  run.boot(cluster_harts(0));
-  wait_for_sleep(sim, symbols);
-
-  sim.apb_write(kApbPowerReq, 1);
-  sim.wait([&] { return sim.qchannel.active(0); }, 16, "QACTIVE after POWER_REQ");
-  const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 64) != QState::kDenied) throw TestFailure("a request with POWER_REQ set was accepted");
-  const uint64_t denied = sim.env.cycle - requested;
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
-
-  sim.apb_write(kApbPowerReq, 0);
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request after POWER_REQ cleared was denied");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
-
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  const uint32_t boots = sim.dram.read32(symbols.boots);
-  if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
-  return format("denied %llu cycles after QREQn with POWER_REQ set, then stopped and rebooted",
-                static_cast<unsigned long long>(denied));
-}
-
-#ifdef FM_STANDIN
-// Runs a test with a fault planted in the stand-in, which the harness must report
-std::string expect_caught(Sim &sim, const Options &options, Fault fault, const std::string &fragment,
-                          const std::function<std::string(Sim &, const Options &)> &body) {
-  standin_hooks().fault = fault;
-  sim.dram.stall_floor = 0.3;
-  try {
-    body(sim, options);
-  } catch (const TestFailure &failure) {
-    const std::string message = failure.what();
-    if (message.find(fragment) == std::string::npos) {
-      throw TestFailure("the planted fault was reported as: " + message);
-    }
-    sim.env.errors.clear();
-    sim.env.error_count = 0;
-    return "caught: " + message;
-  }
-  throw TestFailure("the planted fault went unnoticed");
-}
-
-std::string test_ordering(Sim &sim, const Options &options) {
-  return run_compared(sim, options, "top/ordering", 1, "order_result", "order_result_end", 400000);
-}
-
-std::string test_softmax_random(Sim &sim, const Options &options) {
-  return test_softmax(sim, options, RowKind::kRandom, false);
-}
-
-std::vector<TestCase> planted_tests() {
-  struct Planted {
-    const char *name;
-    Fault fault;
-    const char *fragment;
-    std::string (*body)(Sim &, const Options &);
-  };
-  static const Planted planted[] = {
-      {"planted_register_write", Fault::kRegisterWrite, "register write differs", test_ordering},
-      {"planted_cross_4k", Fault::kCross4k, "crosses a 4 KiB boundary", test_ordering},
-      {"planted_unstable_address", Fault::kUnstableAddress, "AW payload changed", test_ordering},
-      {"planted_overlap", Fault::kOverlap, "overlaps an outstanding write", test_ordering},
-      {"planted_write_last", Fault::kWriteLast, "WLAST", test_ordering},
-      {"planted_qchannel", Fault::kQChannel, "raised QACCEPTn while QREQn is low", test_qchannel_stop},
-      {"planted_memory", Fault::kMemory, "differ from the reference", test_softmax_random},
-      {"planted_interrupt", Fault::kInterrupt, "unexpected interrupt", test_ordering},
-      {"planted_hang", Fault::kHang, "did not happen within", test_ordering},
-  };
-  std::vector<TestCase> tests;
-  for (const Planted &entry : planted) {
-    tests.push_back({entry.name, false, [entry](Sim &sim, const Options &options) {
-                       return expect_caught(sim, options, entry.fault, entry.fragment, entry.body);
-                     }});
-  }
-  return tests;
-}
-#endif
-
 std::vector<TestCase> fixed_tests() {
   std::vector<TestCase> tests = {
       {"apb_registers", false, test_apb_registers},
-      {"softmax_random", false,
-       [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kRandom, false); }},
-      {"softmax_equal", false,
-       [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kEqual, false); }},
-      {"softmax_dominant", false,
-       [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kDominant, false); }},
-      {"softmax_target", true,
-       [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kRandom, true); }},
       {"tiles", false,
        [](Sim &sim, const Options &options) {
          return run_compared(sim, options, "top/tiles", cluster_harts(0), "tile_errors", "tile_image_end", 600000);
@@ -658,18 +190,17 @@ std::vector<TestCase> fixed_tests() {
                              1000000);
        }},
       {"block_reset", false, test_block_reset},
-      {"qchannel_stop", false, test_qchannel_stop},
-      {"qchannel_deny_event", false, test_qchannel_deny_event},
-      {"qchannel_deny_error", false, test_qchannel_deny_error},
-      {"qchannel_power_request", false, test_qchannel_power_request},
   };
-#ifdef FM_STANDIN
-  for (const TestCase &test : planted_tests()) tests.push_back(test);
-#endif
+  for (const TestCase &test : test_registry()) tests.push_back(test);
   return tests;
 }
 
 }  // namespace
+
+std::vector<TestCase> &test_registry() {
+  static std::vector<TestCase> registry;
+  return registry;
+}
 
 bool find_test(const std::string &name, TestCase &found) {
   for (const TestCase &test : fixed_tests()) {
