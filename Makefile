@@ -15,43 +15,90 @@ slang_param_small := -G SMALL=1
 
 TEST_TARGETS :=
 
-.PHONY: all ci ci-static ci-dynamic mutants lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+# Compiler cache
+# Mutant copies inherit these, so a mutant recompiles only the files its
+# fault touches. The base folder makes paths inside the tree relative.
+CCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+
+# Every Verilator rule writes the model first and then compiles it with a
+# recursive make, instead of --build, so that the compile takes its jobs
+# from this make's job server rather than starting a fixed number of its own.
+VERILATOR_BINARY := --main --exe --timing
+
+VERILATOR_MAKEFLAGS = OBJCACHE=$(CCACHE)
+
+.PHONY: all ci mutants lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) \
+	$(addprefix elab-,$(BUILDS)) FORCE
 
 all: lint elab test
-
-# The test command of the README, run by continuous integration. The static
-# checks and the simulations share no outputs, so they run side by side.
-ci:
-	$(MAKE) -j2 --output-sync=recurse ci-static ci-dynamic
-
-ci-static:
-	$(MAKE) -j1 lint elab
-
-ci-dynamic:
-	$(MAKE) -j1 test mutants
 
 include $(sort $(wildcard mk/*.mk))
 
 lint: $(addprefix lint-,$(BUILDS))
 
+# The closing lines of lint and elab are printed only when every step passed
 $(addprefix lint-,$(BUILDS)): lint-%:
 	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -F $(RTL_F) --top-module fm_top $(build_param_$*)
 	slang --quiet -F $(RTL_F) --top fm_top $(slang_param_$*)
+	@echo "lint-$*: 1 passed, 0 failed"
 
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); script syn/elab_checks.ys"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy \
+		$(slang_param_$*); script syn/elab_checks.ys"
+	@echo "elab-$*: 1 passed, 0 failed"
 
-test: $(TEST_TARGETS)
+# The longest suites go first, so that parallel jobs finish together
+TEST_FIRST := test-top test-core test-debug
+test: $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filter-out $(TEST_FIRST),$(TEST_TARGETS))
 	@echo "test: all $(words $(TEST_TARGETS)) suites passed"
 
 clean:
 	rm -rf $(BUILD)
 
-# One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache
-mutants:
-	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit enabled"; exit 1; fi
-	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
+# The README's test command, run by continuous integration. The stages run
+# one after another, each on all $(JOBS) job slots, and -k lets every test of
+# a stage run to its result. Every stage target prints a closing line
+# "NAME: N passed, M failed", and a missing line counts as one failure.
+CI_LOG := $(BUILD)/ci
+CI_STAGES := lint elab test mutants
+ci_results_lint := $(addprefix lint-,$(BUILDS))
+ci_results_elab := $(addprefix elab-,$(BUILDS))
+ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
+ci_results_mutants := mutants
+
+ci:
+	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); \
+	begin=$$(date +%s); status=0; passed=0; failed=0; \
+	for stage in $(CI_STAGES); do \
+	  start=$$(date +%s); \
+	  $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $$stage 2>&1 | tee $(CI_LOG)/$$stage.log; \
+	  stage_status=$${PIPESTATUS[0]}; \
+	  echo "$$stage $$(( $$(date +%s) - start ))" >> $(CI_LOG)/stages.txt; \
+	  if [ $$stage_status -ne 0 ]; then status=1; fi; \
+	done; \
+	for stage in $(CI_STAGES); do \
+	  case $$stage in lint) names="$(ci_results_lint)" ;; elab) names="$(ci_results_elab)" ;; \
+	    test) names="$(ci_results_test)" ;; mutants) names="$(ci_results_mutants)" ;; esac; \
+	  for name in $$names; do \
+	    line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/$$stage.log | tail -n 1); \
+	    if [ -z "$$line" ]; then echo "ci: $$name ended without its closing line"; status=1; \
+	      failed=$$((failed + 1)); continue; fi; \
+	    set -- $$line; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
+	  done; \
+	done; \
+	while read stage seconds; do \
+	  printf "ci: %-8s %3d min %02d s\n" $$stage $$((seconds / 60)) $$((seconds % 60)); \
+	done < $(CI_LOG)/stages.txt; \
+	seconds=$$(( $$(date +%s) - begin )); \
+	printf "ci: %-8s %3d min %02d s on %d jobs\n" total $$((seconds / 60)) $$((seconds % 60)) $(JOBS); \
+	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then echo "ci: a stage failed outside its counts"; failed=1; fi; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	exit $$status
+
+FORCE:

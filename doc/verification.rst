@@ -313,3 +313,102 @@ Known issues
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
   the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
   request with vector work queued (R-2) have no top-level test yet.
+
+Continuous integration
+----------------------
+
+``make ci`` is the test command of the README and of ``.ci/run``. It runs
+four stages one after another (lint, elab, test and mutants), each as one
+make with ``-k`` on ``JOBS`` job slots, and prints the wall time of every
+stage and of the whole run. Every target of a stage prints a closing line
+``NAME: N passed, M failed``. The run ends with the sum of these lines, for
+example ``ci: 212 passed, 3 failed``, and a target that ends without its
+line counts as one failure. The exit status is non-zero when any stage
+failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
+the sum but do not fail the run.
+
+The time goes into C++ compiles of Verilator models, so the build is set up
+to compile each file once and to keep both cores busy:
+
+* Every Verilator rule writes the model and then compiles it with a
+  recursive make, so the compiles of all models share the job slots of the
+  top make.
+* Compiles go through ``ccache`` when it is installed (``.ci/run`` installs
+  it). The cache is kept in ``build/ccache``, and mutant copies use the
+  same cache, so a mutant only recompiles the files its fault changes.
+* Both top-level harnesses link the reference model library that
+  ``test-refmodel`` builds, instead of compiling the model twice more.
+* Every top-level test is a make target of its own
+  (``build/harness/top-large/NAME.result``), so the tests of both builds
+  run as parallel jobs. Each prints its result line, and an unexpected
+  failure also prints the tail of its log.
+* Every mutant is a make target of its own and runs its test in a copy of
+  the tree with a recursive make. A mutant counts as killed only when its
+  test ran and reported a failure. A build error or a time-out is reported
+  as such and fails the run.
+
+Run time
+~~~~~~~~
+
+The figures below were taken with ``taskset -c 0,1`` and ``JOBS=2`` on a
+machine with 8 cores that other work shared at the same time (load average
+20 to 40), so the wall times are several times what a machine of our own
+would give. The CPU time (user) is the better guide.
+
+.. list-table:: Before the rework, one target at a time
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Make target
+     - Wall
+     - User CPU
+     - Note
+   * - ``make lint-large``
+     - 512 s
+     - 135 s
+     -
+   * - ``make lint-small``
+     - 77 s
+     - 24 s
+     -
+   * - ``make elab-small``
+     - 410 s
+     - 108 s
+     - run alone on one core
+   * - ``make elab-large``
+     - more than 49 min
+     - more than 10 min
+     - stopped in the check of the hierarchy
+   * - ``make test-icache``
+     - 51 s
+     - 41 s
+     -
+   * - ``make test-ebp``
+     - 121 s
+     - 52 s
+     -
+   * - ``make test-dma``
+     - 554 s
+     - 191 s
+     - simulation 0.3 s per seed
+   * - ``make test-core``
+     - 203 s
+     - 80 s
+     - simulation under 0.1 s per program
+   * - ``make test-csr``
+     - 60 s
+     - 25 s
+     -
+   * - ``make test-debug``
+     - 70 min
+     - 260 s
+     - 523 s of system time
+
+The other test targets and the mutants were not timed before the rework.
+Nearly all of the time above is the C++ compile of the models, and the
+simulations take seconds. Compiling the unit models at ``-O0`` was tried on
+``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
+1.3 s, so the models keep Verilator's default optimisation.
+
+The reworked ``make ci`` has not yet been timed on two cores, so the limit
+of 30 minutes on a two-core machine is not yet shown to be met.

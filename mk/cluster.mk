@@ -1,7 +1,7 @@
 # Unit tests of the instruction cache, the event unit and the DMA
 CLUSTER_BUILD := $(BUILD)/cluster
 # Lint warnings are off for the testbench build only; the RTL is held to -Wall by make lint
-CLUSTER_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+CLUSTER_VFLAGS := $(VERILATOR_BINARY) --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2
 CLUSTER_SEEDS := 1 2 3
 
@@ -15,6 +15,8 @@ $(CLUSTER_BUILD)/$(1)/Vtb_$(1): $(2) dv/tb/$(1)/tb_$(1).sv $(wildcard rtl/common
 	@mkdir -p $(CLUSTER_BUILD)/$(1)
 	$(VERILATOR) $(CLUSTER_VFLAGS) -Mdir $(CLUSTER_BUILD)/$(1) -F rtl/common/common.f \
 		$(2) dv/tb/$(1)/tb_$(1).sv --top-module tb_$(1) -o Vtb_$(1) > $(CLUSTER_BUILD)/$(1)/build.log
+	$$(MAKE) --no-print-directory -C $(CLUSTER_BUILD)/$(1) -f Vtb_$(1).mk $(VERILATOR_MAKEFLAGS) \
+		>> $(CLUSTER_BUILD)/$(1)/build.log 2>&1 || (tail -n 30 $(CLUSTER_BUILD)/$(1)/build.log; exit 1)
 
 test-$(1): $(CLUSTER_BUILD)/$(1)/Vtb_$(1)
 	@pass=0; fail=0; \

@@ -28,9 +28,12 @@ CORE_SW_DEPS := dv/sw/crt0.S dv/sw/fm_libc.c dv/sw/fm_test.h dv/sw/fm_dram.ld mk
 
 $(CORE_SIM): $(CORE_RTL) dv/tb/core/tb_core.sv mk/core.mk
 	@mkdir -p $(CORE_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal -Wno-lint -Wno-style -F rtl/common/common.f -F rtl/core/core.f dv/tb/core/tb_core.sv \
-		--top-module tb_core -Mdir $(CORE_BUILD)/obj --build -o tb_core
+		--top-module tb_core -Mdir $(CORE_BUILD)/obj -o tb_core > $(CORE_BUILD)/build.log 2>&1 \
+		|| (tail -n 30 $(CORE_BUILD)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(CORE_BUILD)/obj -f Vtb_core.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(CORE_BUILD)/build.log 2>&1 || (tail -n 30 $(CORE_BUILD)/build.log; exit 1)
 
 $(CORE_RANDOM_ROOT)/core_random/random_%.S: dv/tb/core/gen_random.py
 	$(PYTHON) dv/tb/core/gen_random.py --seed $* -o $@

@@ -10,9 +10,11 @@ TEST_TARGETS += test-csr
 
 $(CSR_BUILD)/Vtb_core_csr: $(CSR_RTL) $(CSR_TB) mk/csr.mk
 	@mkdir -p $(CSR_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_core_csr --Mdir $(CSR_BUILD) -o Vtb_core_csr \
 		$(CSR_RTL) $(CSR_TB) > $(CSR_BUILD)/build.log 2>&1 || (tail -40 $(CSR_BUILD)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(CSR_BUILD) -f Vtb_core_csr.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(CSR_BUILD)/build.log 2>&1 || (tail -40 $(CSR_BUILD)/build.log; exit 1)
 
 test-csr: $(CSR_BUILD)/Vtb_core_csr
 	@passed=0; failed=0; \

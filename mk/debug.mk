@@ -2,7 +2,7 @@
 DEBUG_BUILD := $(BUILD)/debug
 DEBUG_SEEDS := 1 2 3
 DEBUG_SIM_TIMEOUT := 60
-DEBUG_VERILATOR := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+DEBUG_VERILATOR := $(VERILATOR) $(VERILATOR_BINARY) --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
 DEBUG_RTL := rtl/common/common.f rtl/top/top.f $(wildcard rtl/top/fm_debug*.sv) rtl/top/fm_apb_regs.sv
@@ -22,6 +22,8 @@ $(DEBUG_BUILD)/%/tb: $(DEBUG_RTL) $(DEBUG_TB) mk/debug.mk
 	$(DEBUG_VERILATOR) --top-module tb_debug $(debug_params_$*) -F rtl/common/common.f -F rtl/top/top.f \
 		$(DEBUG_TB) --Mdir $(DEBUG_BUILD)/$* -o tb > $(DEBUG_BUILD)/$*.build.log 2>&1 \
 		|| (tail -n 30 $(DEBUG_BUILD)/$*.build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(DEBUG_BUILD)/$* -f Vtb_debug.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(DEBUG_BUILD)/$*.build.log 2>&1 || (tail -n 30 $(DEBUG_BUILD)/$*.build.log; exit 1)
 
 # A run that crashes, trips an assertion or times out counts as one failure
 test-debug: $(DEBUG_BUILD)/large/tb $(DEBUG_BUILD)/small/tb

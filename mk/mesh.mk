@@ -2,7 +2,7 @@
 MESH_BUILD := $(BUILD)/mesh
 MESH_SEEDS := 1 2 3
 MESH_SIM_TIMEOUT := 120
-MESH_VERILATOR := $(VERILATOR) --binary --timing --assert -j $(JOBS) \
+MESH_VERILATOR := $(VERILATOR) $(VERILATOR_BINARY) --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
 ROUTER_TB := dv/tb/router/tb_mesh_endpoint.sv dv/tb/router/tb_router.sv
@@ -44,11 +44,15 @@ $(MESH_BUILD)/router_single/tb: rtl/mesh/fm_router.sv $(ROUTER_TB)
 	@mkdir -p $(MESH_BUILD)
 	$(MESH_VERILATOR) --top-module tb_router -GSINGLE=1 -F rtl/common/common.f -F rtl/mesh/mesh.f \
 		$(ROUTER_TB) --Mdir $(MESH_BUILD)/router_single -o tb > $(MESH_BUILD)/router_single.build.log
+	$(MAKE) --no-print-directory -C $(MESH_BUILD)/router_single -f Vtb_router.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(MESH_BUILD)/router_single.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/router_single.build.log; exit 1)
 
 $(MESH_BUILD)/router_mesh/tb: rtl/mesh/fm_router.sv $(ROUTER_TB)
 	@mkdir -p $(MESH_BUILD)
 	$(MESH_VERILATOR) --top-module tb_router -GSINGLE=0 -F rtl/common/common.f -F rtl/mesh/mesh.f \
 		$(ROUTER_TB) --Mdir $(MESH_BUILD)/router_mesh -o tb > $(MESH_BUILD)/router_mesh.build.log
+	$(MAKE) --no-print-directory -C $(MESH_BUILD)/router_mesh -f Vtb_router.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(MESH_BUILD)/router_mesh.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/router_mesh.build.log; exit 1)
 
 test-router: $(MESH_BUILD)/router_single/tb $(MESH_BUILD)/router_mesh/tb
 	$(call mesh_run,router,router_single router_mesh)
@@ -58,6 +62,8 @@ $(MESH_BUILD)/memtile/tb: rtl/mesh/*.sv rtl/memtile/*.sv $(NI_RTL) $(MEMTILE_TB)
 	$(MESH_VERILATOR) --top-module tb_memtile -F rtl/common/common.f -F rtl/mesh/mesh.f \
 		-F rtl/memtile/memtile.f $(NI_RTL) $(MEMTILE_TB) --Mdir $(MESH_BUILD)/memtile -o tb \
 		> $(MESH_BUILD)/memtile.build.log
+	$(MAKE) --no-print-directory -C $(MESH_BUILD)/memtile -f Vtb_memtile.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(MESH_BUILD)/memtile.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/memtile.build.log; exit 1)
 
 test-memtile: $(MESH_BUILD)/memtile/tb
 	$(call mesh_run,memtile,memtile)

@@ -12,10 +12,12 @@ TEST_TARGETS += test-nlu
 $(NLU_RTL_BUILD)/Vtb_nlu: $(NLU_RTL_SOURCES) $(NLU_RTL_MODEL) dv/model/fm_nlu_model.h \
 		dv/model/fm_nlu_tables.h mk/nlu_rtl.mk
 	@mkdir -p $(NLU_RTL_BUILD)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_nlu --Mdir $(NLU_RTL_BUILD) -o Vtb_nlu \
 		-CFLAGS "-O2 -I$(CURDIR)/dv/model" $(NLU_RTL_SOURCES) $(CURDIR)/$(NLU_RTL_MODEL) \
 		> $(NLU_RTL_BUILD)/build.log 2>&1 || (tail -40 $(NLU_RTL_BUILD)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(NLU_RTL_BUILD) -f Vtb_nlu.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(NLU_RTL_BUILD)/build.log 2>&1 || (tail -40 $(NLU_RTL_BUILD)/build.log; exit 1)
 
 # Each seed also randomizes every flop at time zero
 test-nlu: $(NLU_RTL_BUILD)/Vtb_nlu

@@ -1,7 +1,7 @@
 # Power unit: Q-channel, cluster reset sequencing and clock enables
 POWER_BUILD := $(BUILD)/power
 POWER_SEEDS := 1 2 3
-POWER_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+POWER_VFLAGS := $(VERILATOR_BINARY) --assert -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2
 
 TEST_TARGETS += test-power
@@ -13,6 +13,8 @@ $(POWER_BUILD)/tb/Vtb_power: rtl/cluster/fm_power.sv dv/tb/power/tb_power.sv rtl
 	$(VERILATOR) $(POWER_VFLAGS) -Mdir $(@D) rtl/pkg/fm_pkg.sv rtl/cluster/fm_power.sv \
 		dv/tb/power/tb_power.sv --top-module tb_power -o Vtb_power > $(@D)/build.log 2>&1 \
 		|| (tail -n 20 $(@D)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(@D) -f Vtb_power.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(@D)/build.log 2>&1 || (tail -n 20 $(@D)/build.log; exit 1)
 
 # A seed passes only with its PASS line, so a crash or watchdog counts as a failure
 test-power: $(POWER_BUILD)/tb/Vtb_power

@@ -15,10 +15,12 @@ TEST_TARGETS += test-tcdm
 
 $(TCDM_BUILD)/%/Vtb_tcdm: $(TCDM_RTL) $(TCDM_TB) mk/tcdm.mk
 	@mkdir -p $(dir $@)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_tcdm $(tcdm_param_$*) --Mdir $(dir $@) -o Vtb_tcdm \
 		-CFLAGS -O1 $(TCDM_RTL) $(TCDM_TB) > $(dir $@)build.log 2>&1 \
 		|| (tail -40 $(dir $@)build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(dir $@) -f Vtb_tcdm.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(dir $@)build.log 2>&1 || (tail -40 $(dir $@)build.log; exit 1)
 
 # Each seed also randomizes every flop and the SRAM contents at time zero
 test-tcdm: $(foreach config,$(TCDM_CONFIGS),$(TCDM_BUILD)/$(config)/Vtb_tcdm)

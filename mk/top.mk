@@ -38,12 +38,14 @@ TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
 
 TOP_HARNESS_SOURCES := $(wildcard dv/harness/*.cpp)
-TOP_MODEL_SOURCES := $(filter-out dv/model/fm_model_main.cpp,$(wildcard dv/model/fm_model_*.cpp)) \
-	dv/model/fm_nlu_model.cpp
 TOP_HEADERS := $(wildcard dv/harness/*.h dv/model/*.h)
 TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 
-TOP_VERILATOR_FLAGS := --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
+# The reference model does not depend on the build size, so both harnesses
+# link the library that test-refmodel builds anyway
+TOP_MODEL_LIB := $(REFMODEL_BUILD)/libfm_model.a
+
+TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut
 top_small_large := 0
 top_small_small := 1
@@ -57,13 +59,15 @@ top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
 
 .PHONY: test-top test-top-large test-top-small top-harness
 
-$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) mk/top.mk
+$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) \
 		--top-module fm_top -GSMALL=$(top_small_$*) \
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
-		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES)) > $(@D)/build.log 2>&1 \
+		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
 
 # Random programs, one source for both builds
@@ -82,37 +86,63 @@ $(TOP_BUILD)/random/%.elf: $(TOP_BUILD)/random/%.S $(SW_DEPS)
 
 top-harness: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_BUILD)/top-small/Vfm_dut
 
-# Runs "kind:build:test" triples and prints one line per test and a summary.
-# A run that ends without its result line counts as failed.
-define top_run
+# Every test is a target of its own, so the tests of both builds run as
+# parallel jobs. A test passes only with exit status 0 and its PASS line.
+# The verdict file holds pass, fail or known (a failure listed in
+# TOP_KNOWN_FAILURES), and the log tail is shown for the other failures.
+TOP_RESULTS_large := $(patsubst %,$(TOP_BUILD)/top-large/%.result,$(TOP_TESTS_large))
+TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/top-small/%.result,$(TOP_TESTS_small))
+
+define top_run_one
+	@mkdir -p $(@D)/cover
+	@log=$(@D)/$*.log; cover=$(@D)/cover/$*.txt; rm -f $@ $$cover; \
+	if $(@D)/Vfm_dut +test=$* +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
+	    +cover=$$cover +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
+	    && grep -qE "^top $(1) $* seed=[0-9]+: PASS" $$log; then verdict=pass; \
+	elif grep -qE "^top $(1) $*( |$$)" $(TOP_KNOWN_FAILURES); then verdict=known; \
+	else verdict=fail; fi; \
+	grep -E "^top $(1) $* seed=[0-9]+: (PASS|FAIL)" $$log \
+	  || echo "top $(1) $* seed=$(TOP_SEED): FAIL no result line, see $$log"; \
+	if [ $$verdict = fail ]; then tail -n 15 $$log | sed 's/^/  | /'; fi; \
+	echo $$verdict > $@
+endef
+
+$(TOP_RESULTS_large): $(TOP_BUILD)/top-large/%.result: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) \
+		$(TOP_RANDOM_ELFS) FORCE
+	$(call top_run_one,large)
+
+$(TOP_RESULTS_small): $(TOP_BUILD)/top-small/%.result: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) \
+		$(TOP_RANDOM_ELFS) FORCE
+	$(call top_run_one,small)
+
+# Counts the verdict files in $(2), gathers each build's cover counts in test
+# order and prints the closing line for $(1). A verdict file that is missing
+# or holds anything else counts as a failure.
+define top_summary
 	@pass=0; fail=0; known=0; \
-	for job in $(2); do \
-	  kind=$${job%%:*}; rest=$${job#*:}; build=$${rest%%:*}; test=$${rest#*:}; \
-	  dir=$(TOP_BUILD)/$$kind-$$build; log=$$dir/$$test.log; \
-	  if $$dir/Vfm_dut +test=$$test +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
-	      +cover=$$dir/cover.txt +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1; then \
-	    pass=$$((pass + 1)); \
-	  elif grep -qE "^$$kind $$build $$test( |$$)" $(TOP_KNOWN_FAILURES); then \
-	    fail=$$((fail + 1)); known=$$((known + 1)); \
-	  else fail=$$((fail + 1)); fi; \
-	  grep -E "^$$kind $$build $$test seed=[0-9]+: (PASS|FAIL)" $$log \
-	    || echo "$$kind $$build $$test seed=$(TOP_SEED): FAIL no result line, see $$log"; \
+	for result in $(2); do \
+	  verdict=$$(cat $$result 2>/dev/null); \
+	  case "$$verdict" in \
+	    pass) pass=$$((pass + 1)) ;; \
+	    known) fail=$$((fail + 1)); known=$$((known + 1)) ;; \
+	    *) fail=$$((fail + 1)) ;; \
+	  esac; \
+	done; \
+	rm -f $(addsuffix cover.txt,$(sort $(dir $(2)))); \
+	for result in $(2); do \
+	  name=$${result##*/}; cover=$${result%/*}/cover/$${name%.result}.txt; \
+	  if [ -f $$cover ]; then cat $$cover >> $${result%/*}/cover.txt; fi; \
 	done; \
 	echo "$(1): $$pass passed, $$fail failed"; \
 	if [ $$known -ne 0 ]; then echo "$(1): $$known of the failures are known issues in $(TOP_KNOWN_FAILURES)"; fi; \
 	test $$fail -eq $$known
 endef
 
-top_jobs = $(foreach test,$(3),$(1):$(2):$(test))
+test-top: $(TOP_RESULTS_large) $(TOP_RESULTS_small)
+	$(call top_summary,top,$^)
 
-test-top: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/top-*/cover.txt
-	$(call top_run,top,$(call top_jobs,top,large,$(TOP_TESTS_large)) $(call top_jobs,top,small,$(TOP_TESTS_small)))
+test-top-large: $(TOP_RESULTS_large)
+	$(call top_summary,top,$^)
 
-test-top-large: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/top-large/cover.txt
-	$(call top_run,top,$(call top_jobs,top,large,$(TOP_TESTS_large)))
-
-test-top-small: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/top-small/cover.txt
-	$(call top_run,top,$(call top_jobs,top,small,$(TOP_TESTS_small)))
+test-top-small: $(TOP_RESULTS_small)
+	$(call top_summary,top,$^)

@@ -15,12 +15,14 @@ TEST_TARGETS += test-vector
 define vector_build
 $(VECTOR_BUILD)/$(1)/Vtb_vector: $(VECTOR_SOURCES) $(VECTOR_MODEL) rtl/vector/vector.f mk/vector.mk
 	@mkdir -p $(VECTOR_BUILD)/$(1)
-	$(VERILATOR) --binary --timing --assert -j $(JOBS) --x-assign unique --x-initial unique \
+	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_vector $(vector_param_$(1)) --Mdir $(VECTOR_BUILD)/$(1) \
 		-o Vtb_vector -Idv/tb/vector -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
 		-F rtl/common/common.f -F rtl/vector/vector.f dv/tb/vector/tb_vector.sv \
 		$(CURDIR)/$(VECTOR_MODEL) > $(VECTOR_BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
+	$$(MAKE) --no-print-directory -C $(VECTOR_BUILD)/$(1) -f Vtb_vector.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(VECTOR_BUILD)/$(1)/build.log 2>&1 || (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
 endef
 $(foreach config,$(VECTOR_CONFIGS),$(eval $(call vector_build,$(config))))
 

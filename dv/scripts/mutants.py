@@ -9,6 +9,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
@@ -161,7 +162,7 @@ def draw(args):
     print(f"mutants: table has {len(rows)} rows")
 
 
-def run_one(row, build):
+def run_one(row, build, make="make"):
     """Apply one mutant to a copy of the tree and run its test. Returns the verdict."""
     work = os.path.join(ROOT, build, "mutants")
     copy = os.path.join(work, row["id"])
@@ -187,30 +188,52 @@ def run_one(row, build):
                               capture_output=True, text=True)
         if lint.returncode != 0:
             return "does not build"
+
+        # Programs do not depend on the RTL. Copies keep their times, so the
+        # copied programs are up to date and are not compiled again.
+        for folder in ("sw", os.path.join("core", "cases")):
+            built = os.path.join(ROOT, build, folder)
+            if os.path.isdir(built):
+                shutil.copytree(built, os.path.join(copy, "build", folder))
+
         log = os.path.join(work, row["id"] + ".log")
         with open(log, "w") as handle:
             try:
-                result = subprocess.run(["make", "-C", copy, row["test"], "BUILD=build", "JOBS=1"],
+                result = subprocess.run(make.split() + ["-C", copy, row["test"], "BUILD=build", "JOBS=1"],
                                         stdout=handle, stderr=subprocess.STDOUT, timeout=900)
             except subprocess.TimeoutExpired:
                 return "timed out"
-        return "killed" if result.returncode != 0 else "survived"
+        if result.returncode == 0:
+            return "survived"
+
+        # Only a test that ran and counted a failure kills. A build error
+        # ends without the closing line.
+        name = row["test"][len("test-"):]
+        with open(log, errors="replace") as handle:
+            closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", handle.read(),
+                                 re.MULTILINE)
+        if closing and int(closing[-1]) > 0:
+            return "killed"
+        return "ended without a test result"
     finally:
         shutil.rmtree(copy, ignore_errors=True)
 
 
-def run(args):
+def selected_rows(args):
     rows = [row for row in read_table() if row["unit"] in args.units]
-    if args.ids:
+    if getattr(args, "ids", None):
         rows = [row for row in rows if row["id"] in args.ids]
-    if not rows:
-        print("mutants: no rows for " + " ".join(args.units))
-        return 1
-    os.makedirs(os.path.join(ROOT, args.build, "mutants"), exist_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
+    return rows
+
+
+def read_waivers():
     with open(WAIVERS) as handle:
-        waived = {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+        return {row["id"]: row["reason"] for row in csv.DictReader(handle, delimiter="\t")}
+
+
+def summarize(rows, verdicts):
+    """Print a line per mutant and the closing count. Returns the exit status."""
+    waived = read_waivers()
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
@@ -225,6 +248,65 @@ def run(args):
     return 0 if passed == len(rows) else 1
 
 
+def verdict_path(build, mutant):
+    return os.path.join(ROOT, build, "mutants", mutant + ".verdict")
+
+
+def run(args):
+    rows = selected_rows(args)
+    if not rows:
+        print("mutants: no rows for " + " ".join(args.units))
+        return 1
+    os.makedirs(os.path.join(ROOT, args.build, "mutants"), exist_ok=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        verdicts = list(pool.map(lambda row: run_one(row, args.build), rows))
+    return summarize(rows, verdicts)
+
+
+def list_ids(args):
+    """Mutant IDs of the units, in the order the units are given."""
+    rows = selected_rows(args)
+    rows.sort(key=lambda row: args.units.index(row["unit"]))
+    print(" ".join(row["id"] for row in rows))
+    return 0
+
+
+def run_single(args):
+    """Run one mutant and leave its verdict in the build folder for report."""
+    rows = [row for row in read_table() if row["id"] == args.id]
+    path = verdict_path(args.build, args.id)
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    if os.path.exists(path):
+        os.remove(path)
+    if len(rows) != 1:
+        print(f"mutants: {args.id} is not in the table once")
+        return 1
+    started = time.monotonic()
+    verdict = run_one(rows[0], args.build, args.make)
+    with open(path, "w") as handle:
+        handle.write(verdict + "\n")
+    row = rows[0]
+    print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict} "
+          f"({time.monotonic() - started:.0f} s)")
+    return 0
+
+
+def report(args):
+    rows = selected_rows(args)
+    if not rows:
+        print("mutants: no rows for " + " ".join(args.units))
+        return 1
+    verdicts = []
+    for row in rows:
+        path = verdict_path(args.build, row["id"])
+        if os.path.exists(path):
+            with open(path) as handle:
+                verdicts.append(handle.read().strip() or "no verdict")
+        else:
+            verdicts.append("no verdict")
+    return summarize(rows, verdicts)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     sub = parser.add_subparsers(dest="command", required=True)
@@ -237,11 +319,21 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    list_parser = sub.add_parser("list")
+    list_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
+    one_parser = sub.add_parser("run-one")
+    one_parser.add_argument("--build", default="build")
+    one_parser.add_argument("--make", default="make")
+    one_parser.add_argument("id")
+    report_parser = sub.add_parser("report")
+    report_parser.add_argument("--build", default="build")
+    report_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
         return 0
-    return run(args)
+    commands = {"run": run, "list": list_ids, "run-one": run_single, "report": report}
+    return commands[args.command](args)
 
 
 if __name__ == "__main__":
