@@ -418,7 +418,11 @@ DMA
 ---
 
 The DMA keeps the per-core staging registers, the eight-entry descriptor
-queue and a 16-slot burst engine. The descriptor ID returned by ``PUSH`` is
+queue and a 16-slot burst engine. In the RTL, ``fm_dma_queue`` holds the
+registers and the queue, ``fm_dma_issuer`` the walk, the slot table and the
+network requests, ``fm_dma_writer`` the staging reads and the network write
+data, and ``fm_dma_tcdm`` the four shared-memory ports. ``fm_dma`` joins them
+around the staging buffer and the per-slot completion bits. The descriptor ID returned by ``PUSH`` is
 the queue position, so IDs are handed out in push order and descriptors
 complete in push order. A descriptor that breaks the alignment, length or
 count rules is queued like any other and completes with error when it reaches

@@ -31,4 +31,5 @@ endef
 
 $(eval $(call cluster_unit_test,icache,rtl/icache/fm_icache.sv))
 $(eval $(call cluster_unit_test,ebp,rtl/cluster/fm_ebp.sv))
-$(eval $(call cluster_unit_test,dma,rtl/cluster/fm_dma_tcdm.sv rtl/cluster/fm_dma.sv))
+$(eval $(call cluster_unit_test,dma,rtl/cluster/fm_dma_pkg.sv rtl/cluster/fm_dma_tcdm.sv rtl/cluster/fm_dma_queue.sv \
+	rtl/cluster/fm_dma_issuer.sv rtl/cluster/fm_dma_writer.sv rtl/cluster/fm_dma.sv))

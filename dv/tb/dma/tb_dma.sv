@@ -589,20 +589,23 @@ module tb_dma;
   task automatic show_state();
     $display(
         "  writer %0d slot %0d next %0d pending %0d slots %0d issue_pending %0d active %b rows_free %0d stage %0d/%0d pend %0d",
-        u_dut.writer_r, u_dut.write_slot_r, u_dut.next_slot_r, u_dut.write_pending_r,
-        u_dut.slots_in_use_r, u_dut.issue_pending_r, u_dut.active_r, u_dut.rows_free_r,
-        u_dut.stage_slot_r, u_dut.stage_row_r, u_dut.stage_pending_r);
-    $display("  head %0d issue %0d tail %0d count %0d issue_done %b inflight %p", u_dut.head_r,
-             u_dut.issue_r, u_dut.tail_r, u_dut.count_r, u_dut.issue_done_r, u_dut.inflight_r);
+        u_dut.u_writer.writer_r, u_dut.u_writer.write_slot_r, u_dut.next_slot_r,
+        u_dut.u_writer.write_pending_r, u_dut.u_issuer.slots_in_use_r,
+        u_dut.u_queue.issue_pending_r, u_dut.u_issuer.active_r, u_dut.u_issuer.rows_free_r,
+        u_dut.u_writer.stage_slot_r, u_dut.u_writer.stage_row_r, u_dut.u_writer.stage_pending_r);
+    $display("  head %0d issue %0d tail %0d count %0d issue_done %b inflight %p",
+             u_dut.u_queue.head_r, u_dut.u_queue.issue_r, u_dut.u_queue.tail_r,
+             u_dut.u_queue.count_r, u_dut.u_queue.issue_done_r, u_dut.u_queue.inflight_r);
     $display(
         "  used %b read_done %b read_err %b write_done %b requested %b reads %0d writes %0d rsps %0d",
         u_dut.slot_used_r, u_dut.read_done_r, u_dut.read_error_r, u_dut.write_done_r,
         u_dut.requested_r, reads.size(), writes.size(), write_rsps.size());
-    $display("  out count %0d local %b tcdm job valid %b active %b", u_dut.out_count,
-             u_dut.out_row.local_dst, u_dut.u_tcdm.job_valid, u_dut.u_tcdm.wr_active_r);
+    $display("  out count %0d local %b tcdm job valid %b active %b", u_dut.u_writer.out_count,
+             u_dut.u_writer.out_row.local_dst, u_dut.u_tcdm.job_valid, u_dut.u_tcdm.wr_active_r);
     $display("  write slot %p pass %b drop %b neg %b rot %0d beats_sent %0d shifted %0d taken %0d",
-             u_dut.write_slot, u_dut.write_pass_r, u_dut.write_drop_r, u_dut.write_negative_r,
-             u_dut.write_rotate_r, u_dut.beats_sent_r, u_dut.shifted_r, u_dut.rows_taken_r);
+             u_dut.u_writer.write_slot, u_dut.u_writer.write_pass_r, u_dut.u_writer.write_drop_r,
+             u_dut.u_writer.write_negative_r, u_dut.u_writer.write_rotate_r,
+             u_dut.u_writer.beats_sent_r, u_dut.u_writer.shifted_r, u_dut.u_writer.rows_taken_r);
     if (writes.size() > 0)
       $display(
           "  model write %h beats %0d got %0d", writes[0].addr, writes[0].beats, writes[0].beat
@@ -796,7 +799,7 @@ module tb_dma;
       submit(desc, index % CORES);
     end
     repeat (150) @(posedge clk);
-    if (u_dut.slots_in_use_r == 0) fail("no bursts in flight at the abort");
+    if (u_dut.u_issuer.slots_in_use_r == 0) fail("no bursts in flight at the abort");
     reg_write(3, REG_ABORT, 32'h1);
     reg_read(0, REG_STATUS, rdata);
     push_desc(desc, 1, 0);
