@@ -462,6 +462,11 @@ time write completion (an assertion checks it). The write request of the next
 remote burst goes out while the current burst still sends its data, so the
 NI may see a second write request before the first one's last beat.
 
+Each of the four ports keeps its own word address for the reader and for the
+writer. A job loads them with its first word plus the port's offset from the
+first lane, and every issued row adds four words, so the shared-memory request
+address comes straight from a register and the row rate stays at one per cycle.
+
 An error response on a read or write marks the descriptor, so no further
 burst of it is issued. Rows of a failed read are dropped instead of written.
 The descriptor completes with error after its bursts in flight have

@@ -6,6 +6,8 @@
 // step across the ports and share each port cycle by cycle. Responses come a
 // fixed two cycles after the grant, so a row is complete two cycles after its
 // last grant and a burst is written two cycles after the grant of its last row.
+// Each port keeps its own word address register, so no adder sits between a
+// register and the request.
 module fm_dma_tcdm
   import fm_pkg::*;
 #(
@@ -17,8 +19,9 @@ module fm_dma_tcdm
     input logic i_clk,
     input logic i_rst_n,
 
-    // Read jobs: rows of source words, first and last active lanes. A job is
-    // taken in the cycle the previous one issues its last row.
+    // Read jobs: the first source word, the number of rows, and the first and
+    // last active lanes. A job is taken in the cycle the previous one issues
+    // its last row.
     input  logic              i_read_job_valid,
     output logic              o_read_job_pop,
     input  logic [SLOT_W-1:0] i_read_slot,
@@ -97,10 +100,26 @@ module fm_dma_tcdm
     return lanes;
   endfunction
 
+  // Word of each port in the first row. The first word sits at lane first,
+  // so port p starts p - first words after it.
+  function automatic logic [PORTS-1:0][29:0] port_words(logic [29:0] word, logic [1:0] first);
+    logic [PORTS-1:0][29:0] words;
+    for (int port = 0; port < PORTS; port++) begin
+      words[port] = word + 30'(signed'(3'(port) - {1'b0, first}));
+    end
+    return words;
+  endfunction
+
+  function automatic logic [PORTS-1:0][29:0] next_row(logic [PORTS-1:0][29:0] words);
+    logic [PORTS-1:0][29:0] next;
+    for (int port = 0; port < PORTS; port++) next[port] = words[port] + 30'd4;
+    return next;
+  endfunction
+
   // Reader state
   logic rd_active_r;
   logic [SLOT_W-1:0] rd_slot_r;
-  logic [29:0] rd_word_r;
+  logic [PORTS-1:0][29:0] rd_word_r;
   logic [ROWS_W-1:0] rd_row_r;
   logic [ROWS_W-1:0] rd_rows_r;
   logic [1:0] rd_first_r;
@@ -116,7 +135,7 @@ module fm_dma_tcdm
   // Writer state
   logic wr_active_r;
   logic [SLOT_W-1:0] wr_slot_r;
-  logic [29:0] wr_word_r;
+  logic [PORTS-1:0][29:0] wr_word_r;
   logic [ROWS_W-1:0] wr_row_r;
   logic [ROWS_W-1:0] wr_rows_r;
   logic [1:0] wr_first_r;
@@ -221,8 +240,7 @@ module fm_dma_tcdm
 
       o_tcdm_req_valid[port] = owner_read[port] ? rd_request[port] : wr_request[port];
       o_tcdm_req[port].we = !owner_read[port];
-      o_tcdm_req[port].addr = owner_read[port] ? {rd_word_r + 30'(port), 2'b00} :
-          {wr_word_r + 30'(port), 2'b00};
+      o_tcdm_req[port].addr = {owner_read[port] ? rd_word_r[port] : wr_word_r[port], 2'b00};
       o_tcdm_req[port].be = 4'hF;
       o_tcdm_req[port].wdata = i_write_row_data[32*port+:32];
       o_tcdm_req[port].amo = AMO_NONE;
@@ -278,25 +296,25 @@ module fm_dma_tcdm
   always_ff @(posedge i_clk) begin
     if (rd_load) begin
       rd_slot_r  <= i_read_slot;
-      rd_word_r  <= i_read_word;
+      rd_word_r  <= port_words(i_read_word, i_read_first);
       rd_row_r   <= '0;
       rd_rows_r  <= i_read_rows;
       rd_first_r <= i_read_first;
       rd_last_r  <= i_read_last;
       rd_base_r  <= i_read_base;
     end else if (rd_row_issued) begin
-      rd_word_r <= rd_word_r + 30'd4;
+      rd_word_r <= next_row(rd_word_r);
       rd_row_r  <= rd_row_r + 1'b1;
     end
     if (wr_load) begin
       wr_slot_r  <= job.slot;
-      wr_word_r  <= job.word;
+      wr_word_r  <= port_words(job.word, job.first);
       wr_row_r   <= '0;
       wr_rows_r  <= job.rows;
       wr_first_r <= job.first;
       wr_last_r  <= job.last;
     end else if (wr_row_issued) begin
-      wr_word_r <= wr_word_r + 30'd4;
+      wr_word_r <= next_row(wr_word_r);
       wr_row_r  <= wr_row_r + 1'b1;
     end
   end
