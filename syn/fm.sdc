@@ -9,11 +9,12 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 set io_max [expr {0.2 * $clock_period}]
 set output_min 0
 
-# The driving register sits on the same balanced clock tree as ours, so its
-# output cannot change before the tree insertion delay plus a clock-to-q. We
-# take 300 ps for that, because a 20 ps minimum left the router with about
-# 200 ps of hold to repair on every input after clock tree synthesis.
-set input_min 300
+# A data input can change as early as its driving register's clock-to-q at
+# the fast corner. The fastest flop the flow maps to is DFFHQNx1 at 32 ps
+# (minimum slew and load, ASAP7 FF library). The flow gives the neighbour's
+# clock no latency, so we add none, and hold on inputs is left to the flow's
+# hold repair after clock tree synthesis.
+set input_min 32
 
 set data_inputs [all_inputs -no_clocks]
 
