@@ -16,6 +16,14 @@ syn_files_fm_router := rtl/common/common.f rtl/mesh/mesh.f
 # Keep unit hierarchy in Yosys so that each distinct unit is mapped once and
 # the full-size top stays within the memory of one machine
 syn_hierarchical_fm_top := 1
+syn_hierarchical_fm_cluster := 1
+
+# Units of a hierarchical run whose cells and worst slack are listed, as name
+# and name pattern pairs, nested units first
+syn_unit = $(1) (^|[/.])u_$(1)[/.]
+syn_units_fm_top := $(foreach unit,memtile router debug apb_regs dma core vector tcdm icache ni ebp \
+	periph cluster,$(call syn_unit,$(unit)))
+syn_units_fm_cluster := $(foreach unit,dma core vector tcdm icache ni ebp periph,$(call syn_unit,$(unit)))
 
 # Top parameters as name and value pairs, for example "SMALL 1"
 SYN_PARAMS ?=
@@ -36,6 +44,7 @@ syn_orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
 	FM_SYN_TOP=$(1) FM_SYN_NAME=$(1) FM_SYN_PARAMS="$(2)" FM_SYN_DIR=$(CURDIR)/syn \
 	FM_SYN_FILES="$(foreach list,$(call syn_files,$(1)),$(call syn_expand,$(list)))" \
 	FM_SYN_UTILIZATION=$(SYN_UTILIZATION) FM_SYN_DENSITY=$(SYN_DENSITY) \
+	FM_SYN_UNITS="$(syn_units_$(1))" \
 	FM_SYN_MEMORY_MAX_BITS=$(call syn_memory_bits,$(1)) FM_SYN_HIERARCHICAL=$(call syn_hierarchical,$(1)) \
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	WORK_HOME=$(abspath $(SYN_BUILD)/orfs) FLOW_VARIANT=$(call syn_variant,$(2)) NUM_CORES=$(SYN_CORES)

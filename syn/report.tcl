@@ -99,3 +99,66 @@ proc fm_report { file stage corners checks } {
   close $out
   return $failed
 }
+
+# Cells and worst setup slack per unit, where a unit is every instance whose
+# hierarchical name matches its pattern. Names are taken by the first pattern
+# that matches, so nested units are listed before the units that hold them.
+# Endpoints are the data pins of registers and macros.
+proc fm_unit_report { file units } {
+  set names {}
+  set patterns {}
+  foreach {name pattern} $units {
+    lappend names $name
+    lappend patterns $pattern
+  }
+  lappend names other
+
+  foreach name $names {
+    set cells($name) 0
+    set pins($name) {}
+  }
+
+  # Cells by unit
+  set physical [find_physical_only_masters]
+  foreach inst [[ord::get_db_block] getInsts] {
+    if { [[$inst getMaster] getName] in $physical } {
+      continue
+    }
+    incr cells([fm_unit_of [$inst getName] $names $patterns])
+  }
+
+  # Endpoints by unit
+  foreach pin [all_registers -data_pins] {
+    lappend pins([fm_unit_of [get_full_name $pin] $names $patterns]) $pin
+  }
+
+  set out [open $file a]
+  puts $out "units"
+  foreach name $names {
+    set line [format "  %-10s cells=%-8d" $name $cells($name)]
+    foreach corner {WC BC} {
+      set slack "none"
+      if { [llength $pins($name)] > 0 } {
+        set ends [find_timing_paths -to $pins($name) -corner $corner -path_delay max \
+          -group_path_count 1 -endpoint_path_count 1]
+        if { [llength $ends] > 0 } {
+          set slack [format "%.1f" [get_property [lindex $ends 0] slack]]
+        }
+      }
+      append line [format "  %s setup %9s ps" $corner $slack]
+    }
+    puts $out $line
+  }
+  close $out
+}
+
+proc fm_unit_of { full names patterns } {
+  set index 0
+  foreach pattern $patterns {
+    if { [regexp -- $pattern $full] } {
+      return [lindex $names $index]
+    }
+    incr index
+  }
+  return other
+}
