@@ -418,7 +418,11 @@ DMA
 ---
 
 The DMA keeps the per-core staging registers, the eight-entry descriptor
-queue and a 16-slot burst engine. The descriptor ID returned by ``PUSH`` is
+queue and a 16-slot burst engine. In the RTL, ``fm_dma_queue`` holds the
+registers and the queue, ``fm_dma_issuer`` the walk, the slot table and the
+network requests, ``fm_dma_writer`` the staging reads and the network write
+data, and ``fm_dma_tcdm`` the four shared-memory ports. ``fm_dma`` joins them
+around the staging buffer and the per-slot completion bits. The descriptor ID returned by ``PUSH`` is
 the queue position, so IDs are handed out in push order and descriptors
 complete in push order. A descriptor that breaks the alignment, length or
 count rules is queued like any other and completes with error when it reaches
@@ -457,6 +461,11 @@ cycles after the grant, which the design relies on to assemble rows and to
 time write completion (an assertion checks it). The write request of the next
 remote burst goes out while the current burst still sends its data, so the
 NI may see a second write request before the first one's last beat.
+
+Each of the four ports keeps its own word address for the reader and for the
+writer. A job loads them with its first word plus the port's offset from the
+first lane, and every issued row adds four words, so the shared-memory request
+address comes straight from a register and the row rate stays at one per cycle.
 
 An error response on a read or write marks the descriptor, so no further
 burst of it is issued. Rows of a failed read are dropped instead of written.
