@@ -154,6 +154,8 @@ std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
   sim.qchannel.release(0);
   sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
 
+  // The handler is fetched from DRAM after the deny, so its store can land well after QDENY falls
+  sim.wait([&] { return sim.dram.read32(symbols.trap_cause) != 0; }, 20000, "the handler's store of mcause");
   const uint32_t cause = sim.dram.read32(symbols.trap_cause);
   if (cause != kPostedStoreIrq) throw TestFailure(format("core 0 took mcause 0x%08x, expected 0x%08x", cause,
                                                          kPostedStoreIrq));
