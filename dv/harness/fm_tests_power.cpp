@@ -199,12 +199,390 @@ std::string test_qchannel_power_request(Sim &sim, const Options &options) {
 }
 
 
+// Barrier sleep and release
+
+constexpr uint32_t kTileWords = 64;
+constexpr unsigned kActivityUnits = 11;
+constexpr unsigned kActivityDma = 8;
+constexpr uint32_t kBarrierDoorbell = 0x80;
+constexpr uint64_t kSleepWindow = 2000;
+constexpr unsigned kActivityWindow = 512;
+
+uint32_t tile_hash(const std::vector<uint32_t> &pattern, uint32_t key) {
+  uint32_t hash = 0;
+  for (uint32_t word : pattern) hash = hash * 31 + word + key;
+  return hash;
+}
+
+std::string test_power_barrier(Sim &sim, const Options &options, bool activity) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_barrier"), false);
+  const Program &program = run.program;
+  const uint32_t key = sim.env.random.word() | 1;
+  sim.dram.write32(program.symbol("power_key"), key);
+  run.boot(cluster_harts(0));
+
+  const unsigned cores = kBuild.cores;
+  const unsigned last = cores - 1;
+  const uint32_t arrived = program.symbol("power_arrived");
+  const uint32_t released = program.symbol("power_released");
+  auto count = [&](uint32_t marks) {
+    unsigned set = 0;
+    for (unsigned k = 0; k < cores; ++k) set += sim.dram.read32(marks + 4 * k) != 0;
+    return set;
+  };
+
+  // Every core but the last arrives, and nobody may leave before the doorbell
+  sim.wait([&] { return count(arrived) == last; }, 400000, "the arrival marks of the early cores");
+  sim.run(kSleepWindow);
+  if (count(released) != 0) {
+    throw TestFailure(format("%u cores left the barrier with core %u still asleep on its doorbell",
+                             count(released), last));
+  }
+  const uint64_t rung = sim.env.cycle;
+  sim.apb_write(apb_doorbell(0), kBarrierDoorbell);
+  sim.wait([&] { return count(released) == cores; }, 20000, "every core to leave the barrier");
+  const uint64_t release = sim.env.cycle - rung;
+
+  const uint32_t code = run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint32_t doorbell = sim.dram.read32(program.symbol("power_doorbell"));
+  if (doorbell != kBarrierDoorbell) {
+    throw TestFailure(format("core %u read DOORBELL 0x%02x, the host wrote 0x%02x", last, doorbell, kBarrierDoorbell));
+  }
+
+  // Each core hashed its neighbour's tile after the release
+  std::vector<uint32_t> pattern(kTileWords);
+  sim.dram.read(program.symbol("tile_pattern"), pattern.data(), kTileWords * 4);
+  for (unsigned k = 0; k < cores; ++k) {
+    const unsigned neighbour = (k + 1) % cores;
+    const uint32_t expected = tile_hash(pattern, key * (neighbour + 1));
+    const uint32_t seen = sim.dram.read32(program.symbol("power_sums") + 4 * k);
+    if (seen != expected) {
+      throw TestFailure(format("core %u hashed core %u's tile to 0x%08x, expected 0x%08x", k, neighbour, seen,
+                               expected));
+    }
+  }
+  std::string details = format("released %llu cycles after the doorbell, %u tiles checked",
+                               static_cast<unsigned long long>(release), cores);
+  if (!activity) return details;
+
+  // Sleeping cores, their vector units and the DMA count no enabled cycle in the window
+  std::vector<uint32_t> counters(2 * kActivityUnits);
+  sim.dram.read(program.symbol("power_activity"), counters.data(), counters.size() * 4);
+  std::vector<unsigned> idle_units = {kActivityDma};
+  for (unsigned k = 0; k < last; ++k) {
+    idle_units.push_back(k);
+    idle_units.push_back(4 + k);
+  }
+  std::string busy;
+  for (unsigned unit : idle_units) {
+    const uint32_t delta = counters[kActivityUnits + unit] - counters[unit];
+    if (delta != 0) busy += format(" ACTIVITY[%u]+%u", unit, delta);
+  }
+  if (!busy.empty()) {
+    throw TestFailure(format("idle units counted enabled cycles in a %u-cycle window at the barrier:%s",
+                             kActivityWindow, busy.c_str()));
+  }
+  return details + format(", %zu idle units counted no cycle", idle_units.size());
+}
+
+// WFI and its wake-ups
+
+enum class WakeMode : uint32_t { kDoorbell = 0, kInterrupt = 1, kBusError = 2, kMaskedError = 3 };
+
+constexpr uint32_t kWakeDoorbell = 0x3C;
+constexpr uint32_t kExternalIrq = 0x8000000Bu;
+constexpr uint32_t kMipLocal16 = 1u << 16;
+constexpr uint32_t kEventDoorbell = 1u << 9;
+constexpr uint32_t kEventBusError = 1u << 11;
+
+struct WakeRecord {
+  uint32_t woken;
+  uint32_t doorbell;
+  uint32_t cause;
+  uint32_t epc;
+  uint32_t mip;
+  uint32_t status;
+};
+
+class WakeProgram {
+ public:
+  WakeProgram(Sim &sim, const Options &options, WakeMode mode)
+      : run(sim, program_path(options, "top/wfi_wake"), false), sim_(sim) {
+    sim_.dram.write32(run.program.symbol("wfi_mode"), static_cast<uint32_t>(mode));
+  }
+
+  unsigned count(const char *marks) const {
+    unsigned set = 0;
+    for (unsigned k = 0; k < kBuild.cores; ++k) set += sim_.dram.read32(run.program.symbol(marks) + 4 * k) != 0;
+    return set;
+  }
+
+  WakeRecord record(unsigned core) const {
+    auto word = [&](const char *name) { return sim_.dram.read32(run.program.symbol(name) + 4 * core); };
+    return {word("wfi_woken"), word("wfi_doorbell"), word("wfi_cause"), word("wfi_epc"), word("wfi_mip"),
+            word("wfi_status")};
+  }
+
+  void wait_for_sleep() {
+    sim_.wait([&] { return count("wfi_marks") == kBuild.cores; }, 400000, "the sleep marks of every core");
+    sim_.run(500);
+  }
+
+  ProgramRun run;
+
+ private:
+  Sim &sim_;
+};
+
+std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
+  sim.dram.settings.randomize(sim.env.random);
+  const bool error = mode == WakeMode::kBusError;
+  if (error) {
+    sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+    sim.dram.hold_writes = true;
+    sim.dram.hold_okay_writes = true;
+  }
+  sim.budget = 1000000;
+  sim.reset();
+  WakeProgram program(sim, options, mode);
+  program.run.boot(cluster_harts(0));
+  program.wait_for_sleep();
+
+  sim.run(kSleepWindow);
+  if (program.count("wfi_woken") != 0) {
+    throw TestFailure(format("%u cores left WFI with no wake cause", program.count("wfi_woken")));
+  }
+  const uint64_t woken_at = sim.env.cycle;
+  if (error) {
+    sim.dram.hold_writes = false;
+  } else {
+    sim.apb_write(apb_doorbell(0), kWakeDoorbell);
+  }
+  sim.wait([&] { return program.count("wfi_woken") == kBuild.cores; }, 20000, "every core to leave WFI");
+  const uint64_t wake = sim.env.cycle - woken_at;
+  sim.dram.hold_okay_writes = false;
+
+  const uint32_t code = program.run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+
+  const uint32_t wfi_after = program.run.program.symbol("wfi_after");
+  for (unsigned k = 0; k < kBuild.cores; ++k) {
+    const WakeRecord seen = program.record(k);
+    const uint32_t cause = mode == WakeMode::kDoorbell ? 0 : error ? kPostedStoreIrq : kExternalIrq;
+    // The program disables interrupts in the instruction after the WFI, so a late trap is no trap
+    if (cause != 0 && seen.cause == 0) {
+      throw TestFailure(format("core %u left WFI on the wake cause of cycle %llu and ran on without taking its "
+                               "pending enabled interrupt (mcause 0x%08x)",
+                               k, static_cast<unsigned long long>(woken_at), cause));
+    }
+    if (seen.cause != cause) throw TestFailure(format("core %u took mcause 0x%08x, expected 0x%08x", k, seen.cause, cause));
+    if (mode != WakeMode::kDoorbell && seen.epc != wfi_after) {
+      throw TestFailure(format("core %u trapped with mepc 0x%08x, expected 0x%08x after the WFI", k, seen.epc,
+                               wfi_after));
+    }
+    const uint32_t doorbell = error ? 0 : kWakeDoorbell;
+    if (seen.doorbell != doorbell) {
+      throw TestFailure(format("core %u read DOORBELL 0x%02x, expected 0x%02x", k, seen.doorbell, doorbell));
+    }
+    const uint32_t event = error ? kEventBusError : kEventDoorbell;
+    if (!(seen.status & event)) {
+      throw TestFailure(format("core %u read EVT_STATUS 0x%03x without bit 0x%03x", k, seen.status, event));
+    }
+  }
+  return format("every core woke %llu cycles after the %s", static_cast<unsigned long long>(wake),
+                error ? "error responses were released" : "doorbell write");
+}
+
+// A failed DRAM store of a core in WFI, answered during the drain
+
+std::string test_power_store_error(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  sim.dram.hold_writes = true;
+  sim.dram.hold_okay_writes = true;
+  sim.budget = 1000000;
+  sim.reset();
+  WakeProgram program(sim, options, WakeMode::kMaskedError);
+  program.run.boot(cluster_harts(0));
+  program.wait_for_sleep();
+
+  sim.qchannel.request(0);
+  sim.run(200);
+  if (sim.qchannel.state(0) != QState::kRequest) {
+    throw TestFailure(format("answered %s with the failing stores still outstanding",
+                             qstate_name(sim.qchannel.state(0))));
+  }
+  sim.dram.hold_writes = false;
+  if (answer(sim, 0, 5000) != QState::kDenied) {
+    throw TestFailure("a store failing during the drain, with its interrupt disabled, did not deny the request");
+  }
+  sim.dram.hold_okay_writes = false;
+  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+
+  // WFI may or may not end on a disabled interrupt, so the doorbell makes sure
+  sim.apb_write(apb_doorbell(0), kWakeDoorbell);
+  const uint32_t code = program.run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  for (unsigned k = 0; k < kBuild.cores; ++k) {
+    const WakeRecord seen = program.record(k);
+    if (seen.cause != 0) throw TestFailure(format("core %u took mcause 0x%08x with mie clear", k, seen.cause));
+    if (!(seen.mip & kMipLocal16)) {
+      throw TestFailure(format("core %u read mip 0x%08x after its store failed, bit 16 clear", k, seen.mip));
+    }
+    if (!(seen.status & kEventBusError)) {
+      throw TestFailure(format("core %u read EVT_STATUS 0x%03x after its store failed, bit 11 clear", k, seen.status));
+    }
+  }
+  return format("denied with %u failing stores, every core woke with mip bit 16 set", kBuild.cores);
+}
+
+// Host fetch enable in the first cycle after a Q-channel exit
+
+std::string test_qchannel_fetch_enable(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
+  const PowerProgram symbols = power_symbols(run);
+  run.boot(cluster_harts(0));
+  wait_for_sleep(sim, symbols);
+
+  sim.qchannel.request(0);
+  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
+
+  // The harts stay in reset through the exit, so nothing may fetch until FETCH_EN is set again
+  sim.apb_write(kApbFetchEn, 0);
+  sim.dram.write32(symbols.reboot_code, kAddiA0 | kRebootCode << 20);
+  sim.qchannel.release(0);
+  const uint64_t released = sim.env.cycle;
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  const uint64_t exited = sim.env.cycle;
+  sim.apb.start(true, kApbFetchEn, cluster_harts(0));
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the FETCH_EN write after the exit");
+  if (sim.apb.result().error) throw TestFailure("the FETCH_EN write after the exit was answered with PSLVERR");
+  const uint64_t enabled = sim.env.cycle;
+
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+    if (read.cycle >= released && read.cycle < enabled) {
+      throw TestFailure(format("read of 0x%08x at cycle %llu, before FETCH_EN was set again", read.address,
+                               static_cast<unsigned long long>(read.cycle)));
+    }
+  }
+  sim.wait(
+      [&] {
+        const auto &reads = sim.dram.reads_since_reset();
+        return !reads.empty() && reads.back().cycle >= enabled;
+      },
+      2000, "the first fetch after FETCH_EN");
+  const auto &reads = sim.dram.reads_since_reset();
+  auto first = std::find_if(reads.begin(), reads.end(), [&](const AxiDram::ReadRecord &r) { return r.cycle >= enabled; });
+  const uint32_t boot = run.program.image.entry;
+  if (!(first->address <= boot && boot < first->address + first->beats * AxiDram::kBusBytes)) {
+    throw TestFailure(format("first read after FETCH_EN is at 0x%08x (%u beats), boot address 0x%08x", first->address,
+                             first->beats, boot));
+  }
+
+  const uint32_t code = run.finish(400000);
+  if (code != kRebootCode) {
+    throw TestFailure(format("the program ended with code %u, the rewritten boot path gives %u", code, kRebootCode));
+  }
+  const uint32_t boots = sim.dram.read32(symbols.boots);
+  if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
+  return format("FETCH_EN written %llu cycles after QACCEPTn rose, first fetch %llu cycles later",
+                static_cast<unsigned long long>(enabled - exited),
+                static_cast<unsigned long long>(first->cycle - enabled));
+}
+
+// Remote accesses into a stopped cluster
+
+constexpr uint32_t kRemoteLoadWord = 0x5EED0001u;
+constexpr uint32_t kRemoteStoreWord = 0x5EED0002u;
+constexpr uint32_t kLoadAccessFault = 5;
+constexpr uint32_t kRemoteBase = kTcdmBase + 0x100;
+constexpr uint32_t kDmaError = 2;
+
+std::string test_power_remote(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_remote"), false);
+  const Program &program = run.program;
+  const uint32_t phase = program.symbol("remote_phase");
+  const uint32_t boots = program.symbol("remote_boots");
+  const uint32_t asleep = program.symbol("remote_asleep");
+  auto all_asleep = [&](uint32_t times) {
+    for (unsigned k = 0; k < kBuild.cores; ++k) {
+      if (sim.dram.read32(asleep + 4 * k) != times) return false;
+    }
+    return true;
+  };
+  run.boot(cluster_harts(0) | 1u << kBuild.cores);
+
+  sim.wait([&] { return all_asleep(1) && sim.dram.read32(phase) == 1; }, 400000, "both clusters to settle");
+  sim.run(500);
+  sim.qchannel.request(0);
+  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("cluster 0 denied a request with every core asleep");
+
+  bool active = false;
+  sim.apb_write(apb_doorbell(1), 1);
+  sim.wait(
+      [&] {
+        active |= sim.qchannel.active(0);
+        return sim.dram.read32(phase) == 2;
+      },
+      100000, "cluster 1 to finish its accesses into the stopped cluster");
+  if (sim.qchannel.state(0) != QState::kStopped) throw TestFailure("cluster 0 left Q_STOPPED under remote accesses");
+  sim.dram.cover["remote_access_qactive"] += active;
+
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  sim.wait([&] { return sim.dram.read32(boots) == 2 && all_asleep(2); }, 100000, "cluster 0 to boot again");
+  sim.apb_write(apb_doorbell(1), 1);
+  const uint32_t code = run.finish(100000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+
+  uint32_t results[9];
+  sim.dram.read(program.symbol("remote_results"), results, sizeof(results));
+  auto expect = [&](unsigned index, uint32_t value, const char *what) {
+    if (results[index] != value) throw TestFailure(format("%s is 0x%08x, expected 0x%08x", what, results[index], value));
+  };
+  expect(0, kLoadAccessFault, "mcause of the load from the stopped cluster");
+  expect(1, kRemoteBase, "mtval of the load from the stopped cluster");
+  if (!(results[2] & kMipLocal16)) {
+    throw TestFailure(format("mip is 0x%08x after a store into the stopped cluster, bit 16 clear", results[2]));
+  }
+  expect(3, kLoadAccessFault, "mcause of the vector load from the stopped cluster");
+  expect(4, kRemoteBase, "mtval of the vector load from the stopped cluster");
+  expect(5, 0, "vstart of the vector load from the stopped cluster");
+  expect(6, kDmaError, "DESC_STATUS of a DMA read from the stopped cluster");
+  expect(7, kRemoteLoadWord, "the first word of cluster 0 after its restart");
+  expect(8, kRemoteStoreWord, "the word under the failed store after the restart");
+  return format("load, vector load, store and DMA answered with errors, QACTIVE %s while stopped",
+                active ? "rose" : "stayed low");
+}
 
 const RegisterTests registered({
     {"qchannel_stop", false, test_qchannel_stop},
     {"qchannel_deny_event", false, test_qchannel_deny_event},
     {"qchannel_deny_error", false, test_qchannel_deny_error},
     {"qchannel_power_request", false, test_qchannel_power_request},
+    {"power_barrier", false, [](Sim &sim, const Options &options) { return test_power_barrier(sim, options, false); }},
+    {"power_barrier_activity", false,
+     [](Sim &sim, const Options &options) { return test_power_barrier(sim, options, true); }},
+    {"wfi_doorbell", false, [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kDoorbell); }},
+    {"wfi_interrupt", false,
+     [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kInterrupt); }},
+    {"wfi_bus_error", false,
+     [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kBusError); }},
+    {"power_store_error", false, test_power_store_error},
+    {"qchannel_fetch_enable", false, test_qchannel_fetch_enable},
+    {"power_remote", false, test_power_remote},
 });
 
 }  // namespace
