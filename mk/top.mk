@@ -17,7 +17,7 @@ TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
 TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
-	qchannel_fetch_enable power_remote
+	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma
 TOP_TESTS_MESH :=
 TOP_TESTS_DEBUG :=
 
@@ -35,7 +35,8 @@ TOP_TESTS := test-top
 TEST_TARGETS += $(TOP_TESTS)
 
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
-TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier power_remote wfi_wake))
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier power_barrier_dma power_remote power_vector \
+	wfi_wake))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))

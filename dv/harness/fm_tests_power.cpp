@@ -1,8 +1,10 @@
 // Top-level power tests: Q-channel
+#include "fm_nlu_model.h"
 #include "fm_test_util.h"
 
 #include <algorithm>
 #include <cmath>
+#include <map>
 
 namespace fmh {
 
@@ -567,6 +569,255 @@ std::string test_power_remote(Sim &sim, const Options &options) {
                 active ? "rose" : "stayed low");
 }
 
+// Q-channel request against a queued LMUL 8 vexp and its chained store
+
+constexpr uint32_t kCommandRun = 1;
+constexpr uint32_t kCommandDump = 2;
+constexpr uint32_t kCommandExit = 4;
+constexpr unsigned kVectorOffsetLast = 120;
+constexpr unsigned kVectorOffsetStep = 10;
+
+std::string test_qchannel_vector(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_vector"), false);
+  const Program &program = run.program;
+  const uint32_t waits = program.symbol("vector_waits");
+  const uint32_t boots = program.symbol("vector_boots");
+  const uint32_t dumps = program.symbol("vector_dumps");
+
+  // A Q7.8 row at most two below its maximum, so that no exponential rounds to zero
+  const unsigned elements = kBuild.vlen() * 8 / 16;
+  const int32_t top = static_cast<int32_t>(sim.env.random.range(0, 2048)) - 1024;
+  std::vector<uint16_t> input(elements);
+  std::vector<uint16_t> expected(elements);
+  for (unsigned i = 0; i < elements; ++i) {
+    input[i] = static_cast<uint16_t>(top - static_cast<int32_t>(sim.env.random.range(0, 512)));
+    expected[i] = static_cast<uint16_t>(fm_nlu_op(FM_NLU_VEXP, input[i], static_cast<uint16_t>(top)));
+  }
+  sim.dram.write(program.symbol("vector_input"), input.data(), elements * 2);
+  sim.dram.write32(program.symbol("vector_max"), static_cast<uint16_t>(top));
+  run.boot(cluster_harts(0));
+
+  // The core posts its boot and wait count right before each wait load
+  auto asleep_after = [&](uint32_t before, const char *what) {
+    sim.wait([&] { return sim.dram.read32(waits) != before; }, 200000, what);
+    sim.run(300);
+  };
+  asleep_after(0, "core 0 to reach its first wait");
+
+  unsigned accepts = 0;
+  unsigned runs = 0;
+  std::string offsets;
+  std::vector<uint64_t> accept_latencies;
+  for (unsigned offset = 0; offset <= kVectorOffsetLast; offset += kVectorOffsetStep, ++runs) {
+    uint32_t before = sim.dram.read32(waits);
+    sim.apb_write(apb_doorbell(0), kCommandRun);
+    sim.run(offset);
+    const uint64_t requested = sim.env.cycle;
+    sim.qchannel.request(0);
+    const QState state = answer(sim, 0, 20000);
+    const uint64_t latency = sim.env.cycle - requested;
+    const bool accepted = state == QState::kStopped;
+    sim.qchannel.release(0);
+    sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "the Q-channel to return to Q_RUN");
+    ++sim.dram.cover[format("vector_q_offset_%03u_%s", offset, accepted ? "accept" : "deny")];
+    offsets += format(" %u%c%llu", offset, accepted ? 'A' : 'D', static_cast<unsigned long long>(latency));
+    if (accepted) {
+      ++accepts;
+      accept_latencies.push_back(latency);
+      sim.wait([&] { return sim.dram.read32(boots) == accepts + 1; }, 200000, "core 0 to boot again");
+      before = (accepts + 1) << 16;
+      sim.wait([&] { return sim.dram.read32(waits) > before; }, 200000, "core 0 to wait again after its boot");
+      sim.run(300);
+    } else {
+      asleep_after(before, "core 0 to wait again after the run");
+    }
+
+    // The result must be in shared memory whether the cluster stopped or not
+    before = sim.dram.read32(waits);
+    sim.apb_write(apb_doorbell(0), kCommandDump);
+    sim.wait([&] { return sim.dram.read32(dumps) == runs + 1; }, 200000, "the dump of the result");
+    asleep_after(before, "core 0 to wait again after the dump");
+    std::vector<uint16_t> seen(elements);
+    sim.dram.read(program.symbol("vector_dump") + runs * elements * 2, seen.data(), elements * 2);
+    for (unsigned i = 0; i < elements; ++i) {
+      if (seen[i] != expected[i]) {
+        throw TestFailure(format("QREQn %u cycles after the run (%s): element %u of the stored vexp is 0x%04x, "
+                                 "the model gives 0x%04x",
+                                 offset, accepted ? "accepted" : "denied", i, seen[i], expected[i]));
+      }
+    }
+  }
+
+  // An accept slower than the one at the largest offset waited for vector work to drain
+  if (!accept_latencies.empty()) {
+    for (uint64_t latency : accept_latencies) sim.dram.cover["vector_q_accept_after_drain"] += latency > accept_latencies.back();
+  }
+
+  sim.apb_write(apb_doorbell(0), kCommandExit);
+  const uint32_t code = run.finish(200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  return format("%u runs, %u accepted, every store kept, offset/answer/latency:%s", runs, accepts,
+                offsets.c_str());
+}
+
+// Last barrier arrival, DMA completion and Q-channel request in one cycle
+
+constexpr uint32_t kSyncGo = 0x80;
+constexpr uint32_t kSyncExit = 0x40;
+constexpr unsigned kSyncDelays = 128;
+constexpr unsigned kSyncNops = 4;
+constexpr unsigned kSyncRecordBytes = 16;
+constexpr unsigned kSyncRecords = 160;
+constexpr unsigned kSyncBlockWords = 64;
+constexpr uint32_t kEventBarrier0 = 1;
+constexpr uint32_t kEventDma = 1u << 8;
+constexpr uint32_t kDmaDone = 1;
+constexpr unsigned kSyncRequestSpan = 16;
+
+struct SyncRecord {
+  unsigned delay;
+  unsigned push_to_arrival;
+  unsigned wake_to_arrival;
+  bool completed_before;
+  bool completed_after;
+};
+
+std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_barrier_dma"), false);
+  const Program &program = run.program;
+  const uint32_t waits = program.symbol("sync_waits");
+  const uint32_t records = program.symbol("sync_records");
+  run.boot(cluster_harts(0));
+
+  std::vector<uint32_t> pattern(kSyncBlockWords);
+  sim.dram.read(program.symbol("block_pattern"), pattern.data(), kSyncBlockWords * 4);
+  const uint32_t hash = tile_hash(pattern, 0);
+
+  unsigned runs = 0;
+  unsigned denies = 0;
+  auto one_run = [&](unsigned delay, int request) {
+    if (runs == kSyncRecords) throw TestFailure("the program has no record slot left");
+    sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+    sim.run(100);
+    sim.apb_write(apb_doorbell(0), kSyncGo | delay);
+    if (request >= 0) {
+      sim.run(static_cast<uint64_t>(request));
+      sim.qchannel.request(0);
+      if (answer(sim, 0, 2000) != QState::kDenied) {
+        throw TestFailure(format("delay %u: a request %d cycles after the doorbell was accepted with a core awake",
+                                 delay, request));
+      }
+      ++denies;
+      sim.qchannel.release(0);
+      sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+    }
+
+    const uint32_t slot = records + runs * kSyncRecordBytes;
+    sim.wait([&] { return sim.dram.read32(slot) && sim.dram.read32(slot + 4) && sim.dram.read32(slot + 8); }, 50000,
+             "the record of the run");
+    ++runs;
+    const uint32_t times = sim.dram.read32(slot);
+    const uint32_t statuses = sim.dram.read32(slot + 4);
+    const uint32_t before = statuses & 0xFFF;
+    const uint32_t after = statuses >> 12 & 0xFFF;
+    const uint32_t descriptor = statuses >> 24 & 0x7F;
+    if (before & kEventBarrier0) throw TestFailure(format("delay %u: barrier 0 released before the last arrival", delay));
+    if (!(after & kEventBarrier0)) {
+      throw TestFailure(format("delay %u: EVT_STATUS 0x%03x right after the last arrival, barrier 0 not released",
+                               delay, after));
+    }
+    if (descriptor != kDmaDone) throw TestFailure(format("delay %u: DESC_STATUS %u, expected done", delay, descriptor));
+    const uint32_t seen = sim.dram.read32(slot + 8);
+    if (seen != hash) throw TestFailure(format("delay %u: the copied block hashes to 0x%08x, expected 0x%08x", delay, seen, hash));
+    return SyncRecord{delay, times & 0xFFFF, times >> 16, (before & kEventDma) != 0, (after & kEventDma) != 0};
+  };
+
+  // Delays step by one loop pass first, then by single nops where the completion lies
+  one_run(0, -1);
+  std::map<unsigned, SyncRecord> by_offset;
+  auto sweep = [&](unsigned delay) {
+    const SyncRecord record = one_run(delay, -1);
+    auto found = by_offset.find(record.push_to_arrival);
+    if (found != by_offset.end() && (found->second.completed_before != record.completed_before ||
+                                     found->second.completed_after != record.completed_after)) {
+      throw TestFailure(format("arrival %u cycles after the push classified two ways, the timing is not repeatable",
+                               record.push_to_arrival));
+    }
+    by_offset.emplace(record.push_to_arrival, record);
+    return record;
+  };
+  unsigned passes = 0;
+  unsigned passes_after = 0;
+  for (unsigned delay = 0; delay < kSyncDelays && passes_after < 2; delay += kSyncNops) {
+    const SyncRecord record = sweep(delay);
+    if (!record.completed_before) passes = delay / kSyncNops;
+    passes_after += record.completed_before;
+  }
+  for (unsigned pass = passes == 0 ? 0 : passes - 1; pass <= passes + 1; ++pass) {
+    for (unsigned nops = 1; nops < kSyncNops; ++nops) {
+      if (pass * kSyncNops + nops < kSyncDelays) sweep(pass * kSyncNops + nops);
+    }
+  }
+
+  // The offsets where the completion fell between the two status reads, with one on either side
+  unsigned first = 0;
+  unsigned last = 0;
+  bool band = false;
+  for (const auto &entry : by_offset) {
+    if (!entry.second.completed_before && entry.second.completed_after) {
+      if (!band) first = entry.first;
+      last = entry.first;
+      band = true;
+    }
+  }
+  if (!band) throw TestFailure("no arrival fell between the reads around the completion, widen the delays");
+  if (first == by_offset.begin()->first || last == by_offset.rbegin()->first) {
+    throw TestFailure("the completion lies at the edge of the swept delays");
+  }
+  for (unsigned offset = first - 1; offset <= last + 1; ++offset) {
+    auto found = by_offset.find(offset);
+    if (found == by_offset.end()) throw TestFailure(format("arrival offset %u around the completion was not hit", offset));
+    const SyncRecord &record = found->second;
+    const bool inside = offset >= first && offset <= last;
+    if (inside != (!record.completed_before && record.completed_after) ||
+        (offset < first && record.completed_after) || (offset > last && !record.completed_before)) {
+      throw TestFailure(format("arrival offset %u is out of order with the completion", offset));
+    }
+    ++sim.dram.cover[format("barrier_dma_arrival_%+d", static_cast<int>(offset) - static_cast<int>(first))];
+  }
+
+  // The same arrivals again, each with QREQn swept across the arrival
+  for (unsigned offset = first; offset <= last; ++offset) {
+    const SyncRecord &record = by_offset.at(offset);
+    for (unsigned shift = 0; shift < kSyncRequestSpan; ++shift) {
+      const SyncRecord again = one_run(record.delay, static_cast<int>(record.wake_to_arrival + shift));
+      if (again.push_to_arrival != offset) {
+        throw TestFailure(format("delay %u arrived %u cycles after the push, %u before", record.delay,
+                                 again.push_to_arrival, offset));
+      }
+      ++sim.dram.cover[format("barrier_dma_request_%02u", shift)];
+    }
+  }
+
+  sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+  sim.apb_write(apb_doorbell(0), kSyncExit);
+  const uint32_t code = run.finish(200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  for (unsigned k = 0; k + 1 < kBuild.cores; ++k) {
+    const uint32_t released = sim.dram.read32(program.symbol("sync_released") + 4 * k);
+    if (released != runs) throw TestFailure(format("core %u was released %u times in %u runs", k, released, runs));
+  }
+  return format("%u runs, completion between the status reads at arrival offsets %u to %u, every offset from %u to "
+                "%u hit, %u requests across those arrivals all denied",
+                runs, first, last, first - 1, last + 1, denies);
+}
+
 const RegisterTests registered({
     {"qchannel_stop", false, test_qchannel_stop},
     {"qchannel_deny_event", false, test_qchannel_deny_event},
@@ -583,6 +834,8 @@ const RegisterTests registered({
     {"power_store_error", false, test_power_store_error},
     {"qchannel_fetch_enable", false, test_qchannel_fetch_enable},
     {"power_remote", false, test_power_remote},
+    {"qchannel_vector", false, test_qchannel_vector},
+    {"qchannel_barrier_dma", false, test_qchannel_barrier_dma},
 });
 
 }  // namespace
