@@ -187,6 +187,73 @@ prints one result line, for example
        denied at once, and after clearing it a request is accepted and the
        cluster reboots.
      -
+   * - ``power_barrier``
+     - both
+     - Every core of cluster 0 writes a tile from a random key with
+       ``vse32``, fences and arrives at barrier 0, except the last core,
+       which sleeps on its doorbell. No core may leave the barrier in the
+       next 2000 cycles. Then the host rings the doorbell, the last core
+       reads the activity counters twice 512 cycles apart and arrives, and
+       every core must leave and hash its neighbour's tile to the value
+       the harness computes from the key.
+     - DR-5, DR-9
+   * - ``power_barrier_activity``
+     - both
+     - The same run, which must also show that the sleeping cores, their
+       vector units and the DMA counted no enabled cycle in the 512-cycle
+       window (``ACTIVITY`` unchanged).
+     -
+   * - ``wfi_doorbell``, ``wfi_interrupt``, ``wfi_bus_error``
+     - both
+     - Every core of cluster 0 sleeps in WFI, and none may wake for 2000
+       cycles. Then a ``DOORBELL`` write (the doorbell event as machine
+       external interrupt, with ``mstatus.MIE`` clear or set) or the release
+       of each core's held SLVERR store response wakes them. An enabled
+       interrupt must be taken with ``mepc`` at the instruction after the
+       WFI and the right ``mcause``. Each core reports ``DOORBELL`` and
+       ``EVT_STATUS`` after waking.
+     -
+   * - ``power_store_error``
+     - both
+     - Every core posts a store into the SLVERR range and sleeps in WFI with
+       local interrupt 16 disabled. QREQn falls with every B response held
+       and must stay unanswered. Only the error responses are then
+       released, and the request must be denied. After a doorbell every
+       core must see ``mip`` bit 16 and ``EVT_STATUS`` bit 11 set, with no
+       trap taken.
+     - R-2
+   * - ``qchannel_fetch_enable``
+     - both
+     - Cluster 0 is stopped, the host clears ``FETCH_EN``, rewrites the
+       reboot path and raises QREQn. The ``FETCH_EN`` write starts in the
+       first cycle after QACCEPTn rises. No AXI read may appear before that
+       write ends, the first read after it must cover ``BOOT_ADDR``, and
+       the cluster must boot into the new code.
+     - DR-10
+   * - ``power_remote``
+     - both
+     - Cluster 0 is stopped while core 0 of cluster 1 runs. A load, a
+       vector load, a store and a DMA read into cluster 0's shared memory
+       must end in a load access fault with ``mtval``, a fault with
+       ``vstart`` 0, ``mip`` bit 16 and ``DESC_STATUS`` error. After cluster
+       0 restarts, its memory must still hold the words written before the
+       stop, including the one under the failed store.
+     - DR-8
+   * - ``qchannel_vector``
+     - both
+     - Core 0 of cluster 0 sleeps in a wait load. Each ``DOORBELL`` write
+       makes it issue an LMUL 8 ``vle16``, ``vexp.vx`` and a chained
+       ``vse16`` to shared memory and sleep again without a fence. QREQn
+       falls 0 to 120 cycles after the doorbell in steps of 10, one run
+       each. Deny and accept are both legal, but after either one the
+       stored row must equal the model's ``fm_nlu_op`` for every element.
+     - R-2
+   * - ``qchannel_barrier_dma``
+     - both
+     - The last barrier arrival, a DMA completion and a Q-channel request
+       in one cycle (see below). Every request must be denied, every core
+       released in every run, and every copy complete and correct.
+     -
    * - ``random_N``
      - both
      - A random program per seed N (see below) on every core of cluster 0
@@ -207,6 +274,47 @@ last ``vse16``, and stores both in DRAM. The difference is the figure the
 requirements set at 256 cycles per core. On the small build the row does
 not fit in the register file, so the program takes it in strips of VLMAX
 elements, and the figure is reported only.
+
+Power tests
+-----------
+
+The power tests drive cluster 0 from the host with doorbells and watch its
+progress through marks that the programs post to DRAM. The harness never
+reads a core's state directly, so a core that should sleep is shown to
+sleep by the absence of its marks over a fixed window (2000 cycles), and a
+core that should wake by their arrival within a bound. Stops are answered
+through the Q-channel model, and after an accept the cluster boots again
+from ``BOOT_ADDR`` while its shared memory keeps its contents. The
+programs use this to read back, after the reboot, a result that was still
+in flight when QREQn fell.
+
+``qchannel_barrier_dma`` cannot align three events inside the event unit
+from the ports, so it sweeps them. The last core of cluster 0 sleeps on
+its doorbell while the other cores sleep at barrier 0. The doorbell value
+carries a delay. The core pushes a 256-byte DMA copy within its own
+shared memory, reads ``mcycle``, waits that delay (a loop of 4-cycle passes
+entered through zero to three single-cycle ``nop`` instructions), reads
+``mcycle`` again, and then reads ``EVT_STATUS``, arrives and reads
+``EVT_STATUS`` once more. The difference of the two ``mcycle`` reads is
+the arrival offset. We first step the delay by whole passes until the
+DMA bit is already set in the first status read, then fill in every
+single-cycle delay around that point. An arrival offset at which the DMA
+bit is clear in the first read and set in the second brackets the
+completion. Because the offsets on both sides of that bracket are hit too
+and the offsets advance one cycle at a time, one of the runs has the
+arrival in exactly the completion cycle. The test fails if an offset in
+or next to the bracket is missing, or if one offset is seen with two
+outcomes. For each offset in the bracket the run is then repeated 16
+times, with QREQn falling 0 to 15 cycles after the point where the arrival
+was measured relative to the doorbell, which covers the unknown latency
+from the doorbell write to the wake. In the small build on seed 1, for
+example, the bracket spans offsets 34 to 37, and 64 requests are made
+across it.
+
+``qchannel_vector`` reports the Q-channel answer and its latency for each
+offset. Accepts that take longer than the one at the largest offset
+waited for the vector unit to drain, and are counted as
+``vector_q_accept_after_drain``.
 
 Random programs come from ``dv/harness/gen_random.py``. A seed gives one
 source for both builds. Each core runs about 1500 instructions of its own:
@@ -262,6 +370,21 @@ per test and point. The goal is at least one hit per point over
        element, and failed posted stores
    * - ``q_accept_C``, ``q_deny_C``, ``irq_rise_C``
      - Q-channel accepts and denies and interrupt rises per cluster
+   * - ``vector_q_offset_NNN_accept``, ``vector_q_offset_NNN_deny``
+     - Answer to a request NNN cycles after the doorbell in
+       ``qchannel_vector``
+   * - ``vector_q_accept_after_drain``
+     - Accepts that waited for queued vector work
+   * - ``barrier_dma_arrival_N``
+     - Arrival offsets around the DMA completion, counted from the first
+       offset inside the bracket (goal: one hit each from -1 to one past
+       the bracket)
+   * - ``barrier_dma_request_NN``
+     - Request shifts swept across each bracketed arrival (goal: every
+       shift from 00 to 15 once per bracketed offset)
+   * - ``remote_access_qactive``
+     - QACTIVE raised by remote accesses to a stopped cluster. The
+       interface specification does not require it, so it is recorded only.
 
 Running
 -------
@@ -298,9 +421,6 @@ Results
 Known issues
 ------------
 
-* ``qchannel_deny_error`` fails on both builds. The test reads the trap
-  cause that the handler stores before the handler, still being fetched
-  from DRAM, can have stored it. The deny and the interrupt come in time.
 * ``softmax_target`` measures 309 cycles against the 256-cycle target. The
   window includes cold instruction-cache misses.
 * ``TOP_TRACE=1`` builds with the commit and store traces of ``fm_core`` and
@@ -310,6 +430,14 @@ Known issues
   DMA status whose timing the model does not have, and the model takes an
   interrupt as soon as it is pending, earlier than the RTL, so
   ``random_errors_*`` needs the model to hold it.
-* ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
-  the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
-  request with vector work queued (R-2) have no top-level test yet.
+* ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9)
+  and the clock-gating and GEMM measurements (DR-13, DR-14) have no
+  top-level test yet.
+* ``power_barrier_activity`` fails on both builds because no clock gates
+  are applied inside the clusters yet, so sleeping cores, their vector
+  units and the idle DMA keep counting enabled cycles.
+* ``wfi_interrupt`` and ``wfi_bus_error`` fail on both builds. A core that
+  a pending enabled interrupt wakes from WFI runs on for two more
+  instructions before it takes the trap, so ``mepc`` is not the
+  instruction after the WFI, and the program's next instruction, which
+  clears ``mstatus.MIE``, keeps the trap from being taken at all.

@@ -1,4 +1,4 @@
-// Top-level power tests: Q-channel
+// Top-level power tests: Q-channel, barrier sleep and WFI
 #include "fm_nlu_model.h"
 #include "fm_test_util.h"
 
@@ -200,11 +200,11 @@ std::string test_qchannel_power_request(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(denied));
 }
 
-
 // Barrier sleep and release
 
 constexpr uint32_t kTileWords = 64;
 constexpr unsigned kActivityUnits = 11;
+constexpr unsigned kActivityVector = 4;
 constexpr unsigned kActivityDma = 8;
 constexpr uint32_t kBarrierDoorbell = 0x80;
 constexpr uint64_t kSleepWindow = 2000;
@@ -267,8 +267,9 @@ std::string test_power_barrier(Sim &sim, const Options &options, bool activity) 
                                expected));
     }
   }
-  std::string details = format("released %llu cycles after the doorbell, %u tiles checked",
-                               static_cast<unsigned long long>(release), cores);
+  std::string details = format("every core out of the barrier %llu cycles after the doorbell (with the %u-cycle "
+                               "counter window), %u tiles checked",
+                               static_cast<unsigned long long>(release), kActivityWindow, cores);
   if (!activity) return details;
 
   // Sleeping cores, their vector units and the DMA count no enabled cycle in the window
@@ -277,7 +278,7 @@ std::string test_power_barrier(Sim &sim, const Options &options, bool activity) 
   std::vector<unsigned> idle_units = {kActivityDma};
   for (unsigned k = 0; k < last; ++k) {
     idle_units.push_back(k);
-    idle_units.push_back(4 + k);
+    idle_units.push_back(kActivityVector + k);
   }
   std::string busy;
   for (unsigned unit : idle_units) {
@@ -496,7 +497,8 @@ std::string test_qchannel_fetch_enable(Sim &sim, const Options &options) {
   }
   const uint32_t boots = sim.dram.read32(symbols.boots);
   if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
-  return format("FETCH_EN written %llu cycles after QACCEPTn rose, first fetch %llu cycles later",
+  return format("FETCH_EN write started in the cycle after QACCEPTn rose and took %llu cycles, first fetch %llu "
+                "cycles later",
                 static_cast<unsigned long long>(enabled - exited),
                 static_cast<unsigned long long>(first->cycle - enabled));
 }
