@@ -1,8 +1,10 @@
-// Top-level power tests: Q-channel
+// Top-level power tests: Q-channel, barrier sleep and WFI
+#include "fm_nlu_model.h"
 #include "fm_test_util.h"
 
 #include <algorithm>
 #include <cmath>
+#include <map>
 
 namespace fmh {
 
@@ -154,6 +156,8 @@ std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
   sim.qchannel.release(0);
   sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
 
+  // The handler is fetched from DRAM after the deny, so its store can land well after QDENY falls
+  sim.wait([&] { return sim.dram.read32(symbols.trap_cause) != 0; }, 20000, "the handler's store of mcause");
   const uint32_t cause = sim.dram.read32(symbols.trap_cause);
   if (cause != kPostedStoreIrq) throw TestFailure(format("core 0 took mcause 0x%08x, expected 0x%08x", cause,
                                                          kPostedStoreIrq));
@@ -196,13 +200,644 @@ std::string test_qchannel_power_request(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(denied));
 }
 
+// Barrier sleep and release
 
+constexpr uint32_t kTileWords = 64;
+constexpr unsigned kActivityUnits = 11;
+constexpr unsigned kActivityVector = 4;
+constexpr unsigned kActivityDma = 8;
+constexpr uint32_t kBarrierDoorbell = 0x80;
+constexpr uint64_t kSleepWindow = 2000;
+constexpr unsigned kActivityWindow = 512;
+
+uint32_t tile_hash(const std::vector<uint32_t> &pattern, uint32_t key) {
+  uint32_t hash = 0;
+  for (uint32_t word : pattern) hash = hash * 31 + word + key;
+  return hash;
+}
+
+std::string test_power_barrier(Sim &sim, const Options &options, bool activity) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_barrier"), false);
+  const Program &program = run.program;
+  const uint32_t key = sim.env.random.word() | 1;
+  sim.dram.write32(program.symbol("power_key"), key);
+  run.boot(cluster_harts(0));
+
+  const unsigned cores = kBuild.cores;
+  const unsigned last = cores - 1;
+  const uint32_t arrived = program.symbol("power_arrived");
+  const uint32_t released = program.symbol("power_released");
+  auto count = [&](uint32_t marks) {
+    unsigned set = 0;
+    for (unsigned k = 0; k < cores; ++k) set += sim.dram.read32(marks + 4 * k) != 0;
+    return set;
+  };
+
+  // Every core but the last arrives, and nobody may leave before the doorbell
+  sim.wait([&] { return count(arrived) == last; }, 400000, "the arrival marks of the early cores");
+  sim.run(kSleepWindow);
+  if (count(released) != 0) {
+    throw TestFailure(format("%u cores left the barrier with core %u still asleep on its doorbell",
+                             count(released), last));
+  }
+  const uint64_t rung = sim.env.cycle;
+  sim.apb_write(apb_doorbell(0), kBarrierDoorbell);
+  sim.wait([&] { return count(released) == cores; }, 20000, "every core to leave the barrier");
+  const uint64_t release = sim.env.cycle - rung;
+
+  const uint32_t code = run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint32_t doorbell = sim.dram.read32(program.symbol("power_doorbell"));
+  if (doorbell != kBarrierDoorbell) {
+    throw TestFailure(format("core %u read DOORBELL 0x%02x, the host wrote 0x%02x", last, doorbell, kBarrierDoorbell));
+  }
+
+  // Each core hashed its neighbour's tile after the release
+  std::vector<uint32_t> pattern(kTileWords);
+  sim.dram.read(program.symbol("tile_pattern"), pattern.data(), kTileWords * 4);
+  for (unsigned k = 0; k < cores; ++k) {
+    const unsigned neighbour = (k + 1) % cores;
+    const uint32_t expected = tile_hash(pattern, key * (neighbour + 1));
+    const uint32_t seen = sim.dram.read32(program.symbol("power_sums") + 4 * k);
+    if (seen != expected) {
+      throw TestFailure(format("core %u hashed core %u's tile to 0x%08x, expected 0x%08x", k, neighbour, seen,
+                               expected));
+    }
+  }
+  std::string details = format("every core out of the barrier %llu cycles after the doorbell (with the %u-cycle "
+                               "counter window), %u tiles checked",
+                               static_cast<unsigned long long>(release), kActivityWindow, cores);
+  if (!activity) return details;
+
+  // Sleeping cores, their vector units and the DMA count no enabled cycle in the window
+  std::vector<uint32_t> counters(2 * kActivityUnits);
+  sim.dram.read(program.symbol("power_activity"), counters.data(), counters.size() * 4);
+  std::vector<unsigned> idle_units = {kActivityDma};
+  for (unsigned k = 0; k < last; ++k) {
+    idle_units.push_back(k);
+    idle_units.push_back(kActivityVector + k);
+  }
+  std::string busy;
+  for (unsigned unit : idle_units) {
+    const uint32_t delta = counters[kActivityUnits + unit] - counters[unit];
+    if (delta != 0) busy += format(" ACTIVITY[%u]+%u", unit, delta);
+  }
+  if (!busy.empty()) {
+    throw TestFailure(format("idle units counted enabled cycles in a %u-cycle window at the barrier:%s",
+                             kActivityWindow, busy.c_str()));
+  }
+  return details + format(", %zu idle units counted no cycle", idle_units.size());
+}
+
+// WFI and its wake-ups
+
+enum class WakeMode : uint32_t { kDoorbell = 0, kInterrupt = 1, kBusError = 2, kMaskedError = 3 };
+
+constexpr uint32_t kWakeDoorbell = 0x3C;
+constexpr uint32_t kExternalIrq = 0x8000000Bu;
+constexpr uint32_t kMipLocal16 = 1u << 16;
+constexpr uint32_t kEventDoorbell = 1u << 9;
+constexpr uint32_t kEventBusError = 1u << 11;
+
+struct WakeRecord {
+  uint32_t woken;
+  uint32_t doorbell;
+  uint32_t cause;
+  uint32_t epc;
+  uint32_t mip;
+  uint32_t status;
+};
+
+class WakeProgram {
+ public:
+  WakeProgram(Sim &sim, const Options &options, WakeMode mode)
+      : run(sim, program_path(options, "top/wfi_wake"), false), sim_(sim) {
+    sim_.dram.write32(run.program.symbol("wfi_mode"), static_cast<uint32_t>(mode));
+  }
+
+  unsigned count(const char *marks) const {
+    unsigned set = 0;
+    for (unsigned k = 0; k < kBuild.cores; ++k) set += sim_.dram.read32(run.program.symbol(marks) + 4 * k) != 0;
+    return set;
+  }
+
+  WakeRecord record(unsigned core) const {
+    auto word = [&](const char *name) { return sim_.dram.read32(run.program.symbol(name) + 4 * core); };
+    return {word("wfi_woken"), word("wfi_doorbell"), word("wfi_cause"), word("wfi_epc"), word("wfi_mip"),
+            word("wfi_status")};
+  }
+
+  void wait_for_sleep() {
+    sim_.wait([&] { return count("wfi_marks") == kBuild.cores; }, 400000, "the sleep marks of every core");
+    sim_.run(500);
+  }
+
+  ProgramRun run;
+
+ private:
+  Sim &sim_;
+};
+
+std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
+  sim.dram.settings.randomize(sim.env.random);
+  const bool error = mode == WakeMode::kBusError;
+  if (error) {
+    sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+    sim.dram.hold_writes = true;
+    sim.dram.hold_okay_writes = true;
+  }
+  sim.budget = 1000000;
+  sim.reset();
+  WakeProgram program(sim, options, mode);
+  program.run.boot(cluster_harts(0));
+  program.wait_for_sleep();
+
+  sim.run(kSleepWindow);
+  if (program.count("wfi_woken") != 0) {
+    throw TestFailure(format("%u cores left WFI with no wake cause", program.count("wfi_woken")));
+  }
+  const uint64_t woken_at = sim.env.cycle;
+  if (error) {
+    sim.dram.hold_writes = false;
+  } else {
+    sim.apb_write(apb_doorbell(0), kWakeDoorbell);
+  }
+  sim.wait([&] { return program.count("wfi_woken") == kBuild.cores; }, 20000, "every core to leave WFI");
+  const uint64_t wake = sim.env.cycle - woken_at;
+  sim.dram.hold_okay_writes = false;
+
+  const uint32_t code = program.run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+
+  const uint32_t wfi_after = program.run.program.symbol("wfi_after");
+  for (unsigned k = 0; k < kBuild.cores; ++k) {
+    const WakeRecord seen = program.record(k);
+    const uint32_t cause = mode == WakeMode::kDoorbell ? 0 : error ? kPostedStoreIrq : kExternalIrq;
+    // The program disables interrupts in the instruction after the WFI, so a late trap is no trap
+    if (cause != 0 && seen.cause == 0) {
+      throw TestFailure(format("core %u left WFI on the wake cause of cycle %llu and ran on without taking its "
+                               "pending enabled interrupt (mcause 0x%08x)",
+                               k, static_cast<unsigned long long>(woken_at), cause));
+    }
+    if (seen.cause != cause) throw TestFailure(format("core %u took mcause 0x%08x, expected 0x%08x", k, seen.cause, cause));
+    if (mode != WakeMode::kDoorbell && seen.epc != wfi_after) {
+      throw TestFailure(format("core %u trapped with mepc 0x%08x, expected 0x%08x after the WFI", k, seen.epc,
+                               wfi_after));
+    }
+    const uint32_t doorbell = error ? 0 : kWakeDoorbell;
+    if (seen.doorbell != doorbell) {
+      throw TestFailure(format("core %u read DOORBELL 0x%02x, expected 0x%02x", k, seen.doorbell, doorbell));
+    }
+    const uint32_t event = error ? kEventBusError : kEventDoorbell;
+    if (!(seen.status & event)) {
+      throw TestFailure(format("core %u read EVT_STATUS 0x%03x without bit 0x%03x", k, seen.status, event));
+    }
+  }
+  return format("every core woke %llu cycles after the %s", static_cast<unsigned long long>(wake),
+                error ? "error responses were released" : "doorbell write");
+}
+
+// A failed DRAM store of a core in WFI, answered during the drain
+
+std::string test_power_store_error(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  sim.dram.hold_writes = true;
+  sim.dram.hold_okay_writes = true;
+  sim.budget = 1000000;
+  sim.reset();
+  WakeProgram program(sim, options, WakeMode::kMaskedError);
+  program.run.boot(cluster_harts(0));
+  program.wait_for_sleep();
+
+  sim.qchannel.request(0);
+  sim.run(200);
+  if (sim.qchannel.state(0) != QState::kRequest) {
+    throw TestFailure(format("answered %s with the failing stores still outstanding",
+                             qstate_name(sim.qchannel.state(0))));
+  }
+  sim.dram.hold_writes = false;
+  if (answer(sim, 0, 5000) != QState::kDenied) {
+    throw TestFailure("a store failing during the drain, with its interrupt disabled, did not deny the request");
+  }
+  sim.dram.hold_okay_writes = false;
+  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+
+  // WFI may or may not end on a disabled interrupt, so the doorbell makes sure
+  sim.apb_write(apb_doorbell(0), kWakeDoorbell);
+  const uint32_t code = program.run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  for (unsigned k = 0; k < kBuild.cores; ++k) {
+    const WakeRecord seen = program.record(k);
+    if (seen.cause != 0) throw TestFailure(format("core %u took mcause 0x%08x with mie clear", k, seen.cause));
+    if (!(seen.mip & kMipLocal16)) {
+      throw TestFailure(format("core %u read mip 0x%08x after its store failed, bit 16 clear", k, seen.mip));
+    }
+    if (!(seen.status & kEventBusError)) {
+      throw TestFailure(format("core %u read EVT_STATUS 0x%03x after its store failed, bit 11 clear", k, seen.status));
+    }
+  }
+  return format("denied with %u failing stores, every core woke with mip bit 16 set", kBuild.cores);
+}
+
+// Host fetch enable in the first cycle after a Q-channel exit
+
+std::string test_qchannel_fetch_enable(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/qchannel"), false);
+  const PowerProgram symbols = power_symbols(run);
+  run.boot(cluster_harts(0));
+  wait_for_sleep(sim, symbols);
+
+  sim.qchannel.request(0);
+  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
+
+  // The harts stay in reset through the exit, so nothing may fetch until FETCH_EN is set again
+  sim.apb_write(kApbFetchEn, 0);
+  sim.dram.write32(symbols.reboot_code, kAddiA0 | kRebootCode << 20);
+  sim.qchannel.release(0);
+  const uint64_t released = sim.env.cycle;
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  const uint64_t exited = sim.env.cycle;
+  sim.apb.start(true, kApbFetchEn, cluster_harts(0));
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the FETCH_EN write after the exit");
+  if (sim.apb.result().error) throw TestFailure("the FETCH_EN write after the exit was answered with PSLVERR");
+  const uint64_t enabled = sim.env.cycle;
+
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+    if (read.cycle >= released && read.cycle < enabled) {
+      throw TestFailure(format("read of 0x%08x at cycle %llu, before FETCH_EN was set again", read.address,
+                               static_cast<unsigned long long>(read.cycle)));
+    }
+  }
+  sim.wait(
+      [&] {
+        const auto &reads = sim.dram.reads_since_reset();
+        return !reads.empty() && reads.back().cycle >= enabled;
+      },
+      2000, "the first fetch after FETCH_EN");
+  const auto &reads = sim.dram.reads_since_reset();
+  auto first = std::find_if(reads.begin(), reads.end(), [&](const AxiDram::ReadRecord &r) { return r.cycle >= enabled; });
+  const uint32_t boot = run.program.image.entry;
+  if (!(first->address <= boot && boot < first->address + first->beats * AxiDram::kBusBytes)) {
+    throw TestFailure(format("first read after FETCH_EN is at 0x%08x (%u beats), boot address 0x%08x", first->address,
+                             first->beats, boot));
+  }
+
+  const uint32_t code = run.finish(400000);
+  if (code != kRebootCode) {
+    throw TestFailure(format("the program ended with code %u, the rewritten boot path gives %u", code, kRebootCode));
+  }
+  const uint32_t boots = sim.dram.read32(symbols.boots);
+  if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
+  return format("FETCH_EN write started in the cycle after QACCEPTn rose and took %llu cycles, first fetch %llu "
+                "cycles later",
+                static_cast<unsigned long long>(enabled - exited),
+                static_cast<unsigned long long>(first->cycle - enabled));
+}
+
+// Remote accesses into a stopped cluster
+
+constexpr uint32_t kRemoteLoadWord = 0x5EED0001u;
+constexpr uint32_t kRemoteStoreWord = 0x5EED0002u;
+constexpr uint32_t kLoadAccessFault = 5;
+constexpr uint32_t kRemoteBase = kTcdmBase + 0x100;
+constexpr uint32_t kDmaError = 2;
+
+std::string test_power_remote(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_remote"), false);
+  const Program &program = run.program;
+  const uint32_t phase = program.symbol("remote_phase");
+  const uint32_t boots = program.symbol("remote_boots");
+  const uint32_t asleep = program.symbol("remote_asleep");
+  auto all_asleep = [&](uint32_t times) {
+    for (unsigned k = 0; k < kBuild.cores; ++k) {
+      if (sim.dram.read32(asleep + 4 * k) != times) return false;
+    }
+    return true;
+  };
+  run.boot(cluster_harts(0) | 1u << kBuild.cores);
+
+  sim.wait([&] { return all_asleep(1) && sim.dram.read32(phase) == 1; }, 400000, "both clusters to settle");
+  sim.run(500);
+  sim.qchannel.request(0);
+  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("cluster 0 denied a request with every core asleep");
+
+  bool active = false;
+  sim.apb_write(apb_doorbell(1), 1);
+  sim.wait(
+      [&] {
+        active |= sim.qchannel.active(0);
+        return sim.dram.read32(phase) == 2;
+      },
+      100000, "cluster 1 to finish its accesses into the stopped cluster");
+  if (sim.qchannel.state(0) != QState::kStopped) throw TestFailure("cluster 0 left Q_STOPPED under remote accesses");
+  sim.dram.cover["remote_access_qactive"] += active;
+
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  sim.wait([&] { return sim.dram.read32(boots) == 2 && all_asleep(2); }, 100000, "cluster 0 to boot again");
+  sim.apb_write(apb_doorbell(1), 1);
+  const uint32_t code = run.finish(100000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+
+  uint32_t results[9];
+  sim.dram.read(program.symbol("remote_results"), results, sizeof(results));
+  auto expect = [&](unsigned index, uint32_t value, const char *what) {
+    if (results[index] != value) throw TestFailure(format("%s is 0x%08x, expected 0x%08x", what, results[index], value));
+  };
+  expect(0, kLoadAccessFault, "mcause of the load from the stopped cluster");
+  expect(1, kRemoteBase, "mtval of the load from the stopped cluster");
+  if (!(results[2] & kMipLocal16)) {
+    throw TestFailure(format("mip is 0x%08x after a store into the stopped cluster, bit 16 clear", results[2]));
+  }
+  expect(3, kLoadAccessFault, "mcause of the vector load from the stopped cluster");
+  expect(4, kRemoteBase, "mtval of the vector load from the stopped cluster");
+  expect(5, 0, "vstart of the vector load from the stopped cluster");
+  expect(6, kDmaError, "DESC_STATUS of a DMA read from the stopped cluster");
+  expect(7, kRemoteLoadWord, "the first word of cluster 0 after its restart");
+  expect(8, kRemoteStoreWord, "the word under the failed store after the restart");
+  return format("load, vector load, store and DMA answered with errors, QACTIVE %s while stopped",
+                active ? "rose" : "stayed low");
+}
+
+// Q-channel request against a queued LMUL 8 vexp and its chained store
+
+constexpr uint32_t kCommandRun = 1;
+constexpr uint32_t kCommandDump = 2;
+constexpr uint32_t kCommandExit = 4;
+constexpr unsigned kVectorOffsetLast = 120;
+constexpr unsigned kVectorOffsetStep = 10;
+
+std::string test_qchannel_vector(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_vector"), false);
+  const Program &program = run.program;
+  const uint32_t waits = program.symbol("vector_waits");
+  const uint32_t boots = program.symbol("vector_boots");
+  const uint32_t dumps = program.symbol("vector_dumps");
+
+  // A Q7.8 row at most two below its maximum, so that no exponential rounds to zero
+  const unsigned elements = kBuild.vlen() * 8 / 16;
+  const int32_t top = static_cast<int32_t>(sim.env.random.range(0, 2048)) - 1024;
+  std::vector<uint16_t> input(elements);
+  std::vector<uint16_t> expected(elements);
+  for (unsigned i = 0; i < elements; ++i) {
+    input[i] = static_cast<uint16_t>(top - static_cast<int32_t>(sim.env.random.range(0, 512)));
+    expected[i] = static_cast<uint16_t>(fm_nlu_op(FM_NLU_VEXP, input[i], static_cast<uint16_t>(top)));
+  }
+  sim.dram.write(program.symbol("vector_input"), input.data(), elements * 2);
+  sim.dram.write32(program.symbol("vector_max"), static_cast<uint16_t>(top));
+  run.boot(cluster_harts(0));
+
+  // The core posts its boot and wait count right before each wait load
+  auto asleep_after = [&](uint32_t before, const char *what) {
+    sim.wait([&] { return sim.dram.read32(waits) != before; }, 200000, what);
+    sim.run(300);
+  };
+  asleep_after(0, "core 0 to reach its first wait");
+
+  unsigned accepts = 0;
+  unsigned runs = 0;
+  std::string offsets;
+  std::vector<uint64_t> accept_latencies;
+  for (unsigned offset = 0; offset <= kVectorOffsetLast; offset += kVectorOffsetStep, ++runs) {
+    uint32_t before = sim.dram.read32(waits);
+    sim.apb_write(apb_doorbell(0), kCommandRun);
+    sim.run(offset);
+    const uint64_t requested = sim.env.cycle;
+    sim.qchannel.request(0);
+    const QState state = answer(sim, 0, 20000);
+    const uint64_t latency = sim.env.cycle - requested;
+    const bool accepted = state == QState::kStopped;
+    sim.qchannel.release(0);
+    sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "the Q-channel to return to Q_RUN");
+    ++sim.dram.cover[format("vector_q_offset_%03u_%s", offset, accepted ? "accept" : "deny")];
+    offsets += format(" %u%c%llu", offset, accepted ? 'A' : 'D', static_cast<unsigned long long>(latency));
+    if (accepted) {
+      ++accepts;
+      accept_latencies.push_back(latency);
+      sim.wait([&] { return sim.dram.read32(boots) == accepts + 1; }, 200000, "core 0 to boot again");
+      before = (accepts + 1) << 16;
+      sim.wait([&] { return sim.dram.read32(waits) > before; }, 200000, "core 0 to wait again after its boot");
+      sim.run(300);
+    } else {
+      asleep_after(before, "core 0 to wait again after the run");
+    }
+
+    // The result must be in shared memory whether the cluster stopped or not
+    before = sim.dram.read32(waits);
+    sim.apb_write(apb_doorbell(0), kCommandDump);
+    sim.wait([&] { return sim.dram.read32(dumps) == runs + 1; }, 200000, "the dump of the result");
+    asleep_after(before, "core 0 to wait again after the dump");
+    std::vector<uint16_t> seen(elements);
+    sim.dram.read(program.symbol("vector_dump") + runs * elements * 2, seen.data(), elements * 2);
+    for (unsigned i = 0; i < elements; ++i) {
+      if (seen[i] != expected[i]) {
+        throw TestFailure(format("QREQn %u cycles after the run (%s): element %u of the stored vexp is 0x%04x, "
+                                 "the model gives 0x%04x",
+                                 offset, accepted ? "accepted" : "denied", i, seen[i], expected[i]));
+      }
+    }
+  }
+
+  // An accept slower than the one at the largest offset waited for vector work to drain
+  if (!accept_latencies.empty()) {
+    for (uint64_t latency : accept_latencies) sim.dram.cover["vector_q_accept_after_drain"] += latency > accept_latencies.back();
+  }
+
+  sim.apb_write(apb_doorbell(0), kCommandExit);
+  const uint32_t code = run.finish(200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  return format("%u runs, %u accepted, every store kept, offset/answer/latency:%s", runs, accepts,
+                offsets.c_str());
+}
+
+// Last barrier arrival, DMA completion and Q-channel request in one cycle
+
+constexpr uint32_t kSyncGo = 0x80;
+constexpr uint32_t kSyncExit = 0x40;
+constexpr unsigned kSyncDelays = 128;
+constexpr unsigned kSyncNops = 4;
+constexpr unsigned kSyncRecordBytes = 16;
+constexpr unsigned kSyncRecords = 160;
+constexpr unsigned kSyncBlockWords = 64;
+constexpr uint32_t kEventBarrier0 = 1;
+constexpr uint32_t kEventDma = 1u << 8;
+constexpr uint32_t kDmaDone = 1;
+constexpr unsigned kSyncRequestSpan = 16;
+
+struct SyncRecord {
+  unsigned delay;
+  unsigned push_to_arrival;
+  unsigned wake_to_arrival;
+  bool completed_before;
+  bool completed_after;
+};
+
+std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/power_barrier_dma"), false);
+  const Program &program = run.program;
+  const uint32_t waits = program.symbol("sync_waits");
+  const uint32_t records = program.symbol("sync_records");
+  run.boot(cluster_harts(0));
+
+  std::vector<uint32_t> pattern(kSyncBlockWords);
+  sim.dram.read(program.symbol("block_pattern"), pattern.data(), kSyncBlockWords * 4);
+  const uint32_t hash = tile_hash(pattern, 0);
+
+  unsigned runs = 0;
+  unsigned denies = 0;
+  auto one_run = [&](unsigned delay, int request) {
+    if (runs == kSyncRecords) throw TestFailure("the program has no record slot left");
+    sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+    sim.run(100);
+    sim.apb_write(apb_doorbell(0), kSyncGo | delay);
+    if (request >= 0) {
+      sim.run(static_cast<uint64_t>(request));
+      sim.qchannel.request(0);
+      if (answer(sim, 0, 2000) != QState::kDenied) {
+        throw TestFailure(format("delay %u: a request %d cycles after the doorbell was accepted with a core awake",
+                                 delay, request));
+      }
+      ++denies;
+      sim.qchannel.release(0);
+      sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+    }
+
+    const uint32_t slot = records + runs * kSyncRecordBytes;
+    sim.wait([&] { return sim.dram.read32(slot) && sim.dram.read32(slot + 4) && sim.dram.read32(slot + 8); }, 50000,
+             "the record of the run");
+    ++runs;
+    const uint32_t times = sim.dram.read32(slot);
+    const uint32_t statuses = sim.dram.read32(slot + 4);
+    const uint32_t before = statuses & 0xFFF;
+    const uint32_t after = statuses >> 12 & 0xFFF;
+    const uint32_t descriptor = statuses >> 24 & 0x7F;
+    if (before & kEventBarrier0) throw TestFailure(format("delay %u: barrier 0 released before the last arrival", delay));
+    if (!(after & kEventBarrier0)) {
+      throw TestFailure(format("delay %u: EVT_STATUS 0x%03x right after the last arrival, barrier 0 not released",
+                               delay, after));
+    }
+    if (descriptor != kDmaDone) throw TestFailure(format("delay %u: DESC_STATUS %u, expected done", delay, descriptor));
+    const uint32_t seen = sim.dram.read32(slot + 8);
+    if (seen != hash) throw TestFailure(format("delay %u: the copied block hashes to 0x%08x, expected 0x%08x", delay, seen, hash));
+    return SyncRecord{delay, times & 0xFFFF, times >> 16, (before & kEventDma) != 0, (after & kEventDma) != 0};
+  };
+
+  // Delays step by one loop pass first, then by single nops where the completion lies
+  one_run(0, -1);
+  std::map<unsigned, SyncRecord> by_offset;
+  auto sweep = [&](unsigned delay) {
+    const SyncRecord record = one_run(delay, -1);
+    auto found = by_offset.find(record.push_to_arrival);
+    if (found != by_offset.end() && (found->second.completed_before != record.completed_before ||
+                                     found->second.completed_after != record.completed_after)) {
+      throw TestFailure(format("arrival %u cycles after the push classified two ways, the timing is not repeatable",
+                               record.push_to_arrival));
+    }
+    by_offset.emplace(record.push_to_arrival, record);
+    return record;
+  };
+  unsigned passes = 0;
+  unsigned passes_after = 0;
+  for (unsigned delay = 0; delay < kSyncDelays && passes_after < 2; delay += kSyncNops) {
+    const SyncRecord record = sweep(delay);
+    if (!record.completed_before) passes = delay / kSyncNops;
+    passes_after += record.completed_before;
+  }
+  for (unsigned pass = passes == 0 ? 0 : passes - 1; pass <= passes + 1; ++pass) {
+    for (unsigned nops = 1; nops < kSyncNops; ++nops) {
+      if (pass * kSyncNops + nops < kSyncDelays) sweep(pass * kSyncNops + nops);
+    }
+  }
+
+  // The offsets where the completion fell between the two status reads, with one on either side
+  unsigned first = 0;
+  unsigned last = 0;
+  bool band = false;
+  for (const auto &entry : by_offset) {
+    if (!entry.second.completed_before && entry.second.completed_after) {
+      if (!band) first = entry.first;
+      last = entry.first;
+      band = true;
+    }
+  }
+  if (!band) throw TestFailure("no arrival fell between the reads around the completion, widen the delays");
+  if (first == by_offset.begin()->first || last == by_offset.rbegin()->first) {
+    throw TestFailure("the completion lies at the edge of the swept delays");
+  }
+  for (unsigned offset = first - 1; offset <= last + 1; ++offset) {
+    auto found = by_offset.find(offset);
+    if (found == by_offset.end()) throw TestFailure(format("arrival offset %u around the completion was not hit", offset));
+    const SyncRecord &record = found->second;
+    const bool inside = offset >= first && offset <= last;
+    if (inside != (!record.completed_before && record.completed_after) ||
+        (offset < first && record.completed_after) || (offset > last && !record.completed_before)) {
+      throw TestFailure(format("arrival offset %u is out of order with the completion", offset));
+    }
+    ++sim.dram.cover[format("barrier_dma_arrival_%+d", static_cast<int>(offset) - static_cast<int>(first))];
+  }
+
+  // The same arrivals again, each with QREQn swept across the arrival
+  for (unsigned offset = first; offset <= last; ++offset) {
+    const SyncRecord &record = by_offset.at(offset);
+    for (unsigned shift = 0; shift < kSyncRequestSpan; ++shift) {
+      const SyncRecord again = one_run(record.delay, static_cast<int>(record.wake_to_arrival + shift));
+      if (again.push_to_arrival != offset) {
+        throw TestFailure(format("delay %u arrived %u cycles after the push, %u before", record.delay,
+                                 again.push_to_arrival, offset));
+      }
+      ++sim.dram.cover[format("barrier_dma_request_%02u", shift)];
+    }
+  }
+
+  sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+  sim.apb_write(apb_doorbell(0), kSyncExit);
+  const uint32_t code = run.finish(200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  for (unsigned k = 0; k + 1 < kBuild.cores; ++k) {
+    const uint32_t released = sim.dram.read32(program.symbol("sync_released") + 4 * k);
+    if (released != runs) throw TestFailure(format("core %u was released %u times in %u runs", k, released, runs));
+  }
+  return format("%u runs, completion between the status reads at arrival offsets %u to %u, every offset from %u to "
+                "%u hit, %u requests across those arrivals all denied",
+                runs, first, last, first - 1, last + 1, denies);
+}
 
 const RegisterTests registered({
     {"qchannel_stop", false, test_qchannel_stop},
     {"qchannel_deny_event", false, test_qchannel_deny_event},
     {"qchannel_deny_error", false, test_qchannel_deny_error},
     {"qchannel_power_request", false, test_qchannel_power_request},
+    {"power_barrier", false, [](Sim &sim, const Options &options) { return test_power_barrier(sim, options, false); }},
+    {"power_barrier_activity", false,
+     [](Sim &sim, const Options &options) { return test_power_barrier(sim, options, true); }},
+    {"wfi_doorbell", false, [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kDoorbell); }},
+    {"wfi_interrupt", false,
+     [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kInterrupt); }},
+    {"wfi_bus_error", false,
+     [](Sim &sim, const Options &options) { return test_wfi(sim, options, WakeMode::kBusError); }},
+    {"power_store_error", false, test_power_store_error},
+    {"qchannel_fetch_enable", false, test_qchannel_fetch_enable},
+    {"power_remote", false, test_power_remote},
+    {"qchannel_vector", false, test_qchannel_vector},
+    {"qchannel_barrier_dma", false, test_qchannel_barrier_dma},
 });
 
 }  // namespace
