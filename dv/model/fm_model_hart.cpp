@@ -62,6 +62,9 @@ constexpr uint32_t kMeip = 1u << 11;
 constexpr uint32_t kPostedStoreIrq = 1u << 16;
 constexpr uint32_t kInterruptBits = kMeip | kPostedStoreIrq;
 
+// mcycle, minstret and mhpmcounter3 to mhpmcounter8
+constexpr uint32_t kCounterBits = 0x1FD;
+
 // PMP configuration fields
 constexpr uint8_t kPmpR = 1u << 0;
 constexpr uint8_t kPmpW = 1u << 1;
@@ -1072,10 +1075,10 @@ bool Hart::csr_write(unsigned csr, uint32_t value) {
       mtvec_ = value & ~3u;
       return true;
     case kMcounteren:
-      mcounteren_ = value & 0x5;
+      mcounteren_ = value & kCounterBits;
       return true;
     case kMcountinhibit:
-      mcountinhibit_ = value & 0x5;
+      mcountinhibit_ = value & kCounterBits;
       return true;
     case kMscratch:
       mscratch_ = value;
