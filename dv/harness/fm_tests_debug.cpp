@@ -1,0 +1,986 @@
+// Top-level debug tests: run control, abstract access, system bus access, counters
+#include "fm_debugger.h"
+#include "fm_test_util.h"
+
+#include <memory>
+
+namespace fmh {
+
+namespace {
+
+// Modes and values of the debug target program
+constexpr uint32_t kModeRegisters = 0;
+constexpr uint32_t kModeBarrier = 1;
+constexpr uint32_t kModePark = 2;
+constexpr uint32_t kModeVector = 3;
+constexpr uint32_t kRegisterBase = 0xA5000000u;
+constexpr uint32_t kScratchBase = 0xC0DE0000u;
+constexpr uint32_t kMcauseValue = 5;
+constexpr uint32_t kTargetVl = 5;
+constexpr uint32_t kTargetVtype = 0x09;
+constexpr uint32_t kVectorOut = 0x1000;
+constexpr uint32_t kVectorIterations = 24;
+constexpr uint32_t kVectorAddend = 3;
+
+constexpr uint32_t kMstatusVs = 3u << 9;
+constexpr uint32_t kMstatusSd = 1u << 31;
+constexpr uint32_t kDcsrPrvMask = 3;
+constexpr unsigned kIllegalInstruction = 2;
+constexpr uint32_t kCounterBits = 0x1FD;
+
+uint32_t hartsel_mask() {
+  unsigned width = 1;
+  while ((1u << (width - 1)) < kBuild.harts()) ++width;
+  return (1u << width) - 1;
+}
+
+uint32_t all_harts() { return (1u << kBuild.harts()) - 1; }
+
+uint32_t tcdm_base(unsigned cluster) { return kTcdmBase + cluster * kTcdmStride; }
+
+class Target {
+ public:
+  Target(Sim &sim, const Options &options, uint32_t mode, bool use_reference = false)
+      : run(sim, program_path(options, "top/debug_target"), use_reference), sim_(sim) {
+    const uint32_t mode_address = run.program.symbol("debug_mode");
+    const uint32_t cores = kBuild.cores;
+    run.preload(mode_address, &mode, sizeof(mode));
+    run.preload(run.program.symbol("debug_cores"), &cores, sizeof(cores));
+  }
+
+  uint32_t symbol(const std::string &name) const { return run.program.symbol(name); }
+
+  void wait_ready(uint32_t harts, uint64_t limit = 200000) {
+    const uint32_t ready = symbol("debug_ready");
+    sim_.wait(
+        [&] {
+          for (unsigned h = 0; h < kBuild.harts(); ++h) {
+            if ((harts >> h & 1) && sim_.dram.read32(ready + 4 * h) != 1) return false;
+          }
+          return true;
+        },
+        limit, "every selected hart to fill its registers");
+  }
+
+  void clear_ready() {
+    for (unsigned h = 0; h < kBuild.harts(); ++h) sim_.dram.write32(symbol("debug_ready") + 4 * h, 0);
+  }
+
+  ProgramRun run;
+
+ private:
+  Sim &sim_;
+};
+
+void start(Sim &sim, uint64_t budget) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = budget;
+  sim.reset();
+}
+
+uint32_t expected_gpr(unsigned hart, unsigned index) {
+  return index == 0 ? 0 : (kRegisterBase | hart << 8) + index;
+}
+
+void expect_equal(uint32_t got, uint32_t expected, const std::string &what) {
+  if (got != expected) throw TestFailure(format("%s reads 0x%08x, expected 0x%08x", what.c_str(), got, expected));
+}
+
+// Halts a hart and retries until it is halted at the address, for harts
+// that are still on their way to a spin loop or wait
+void halt_at(Debugger &debugger, Sim &sim, unsigned hart, uint32_t address) {
+  constexpr unsigned kAttempts = 40;
+  uint32_t dpc = 0;
+  for (unsigned attempt = 0; attempt < kAttempts; ++attempt) {
+    debugger.halt(hart);
+    dpc = debugger.read_register(kCsrDpc);
+    if (dpc == address) return;
+    debugger.resume(hart);
+    sim.run(300);
+  }
+  throw TestFailure(format("hart %u did not halt at 0x%08x in %u attempts, last dpc 0x%08x", hart, address,
+                           kAttempts, dpc));
+}
+
+unsigned dcsr_cause(uint32_t dcsr) { return (dcsr & kDcsrCauseMask) >> kDcsrCauseShift; }
+
+void expect_running(Debugger &debugger, unsigned hart) {
+  debugger.select(hart);
+  const uint32_t status = debugger.status();
+  if (!(status & kAllRunning) || (status & kAllHalted)) {
+    throw TestFailure(format("hart %u is not running after resume, dmstatus 0x%08x", hart, status));
+  }
+}
+
+// Run control
+
+std::string test_debug_run_control(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+
+  // Identification
+  const uint32_t status = debugger.status();
+  if ((status & 0xF) != 2) throw TestFailure(format("dmstatus.version is %u, expected 2", status & 0xF));
+  if (!(status & (1u << 7))) throw TestFailure("dmstatus.authenticated is clear");
+  if (status & (1u << 22)) throw TestFailure("dmstatus.impebreak is set");
+  expect_equal(debugger.read(kDmHartInfo), 0, "hartinfo");
+  const uint32_t abstractcs = debugger.read(kDmAbstractCs);
+  if ((abstractcs & 0xF) != 1 || (abstractcs >> 24 & 0x1F) != 0) {
+    throw TestFailure(format("abstractcs 0x%08x, expected datacount 1 and progbufsize 0", abstractcs));
+  }
+
+  // hartsel width and nonexistent harts
+  debugger.write(kDmControl, kDmActive | 0x3FFu << kHartSelShift);
+  const uint32_t width = debugger.read(kDmControl) >> kHartSelShift & 0x3FF;
+  expect_equal(width, hartsel_mask(), "hartsello after writing all ones");
+  debugger.select(kBuild.harts());
+  if (!(debugger.status() & kAllNonexistent)) throw TestFailure("the hart after the last one is not nonexistent");
+
+  Target target(sim, options, kModeRegisters);
+  target.run.boot(all_harts());
+  target.wait_ready(all_harts());
+  const uint32_t spin = target.symbol("debug_spin");
+
+  // Each hart alone
+  for (unsigned h = 0; h < kBuild.harts(); ++h) {
+    halt_at(debugger, sim, h, spin);
+    expect_equal(debugger.read(kDmHaltSum0), 1u << h, format("haltsum0 with hart %u halted", h));
+    const uint32_t dcsr = debugger.read_register(kCsrDcsr);
+    if (dcsr_cause(dcsr) != kCauseHaltReq) throw TestFailure(format("hart %u: dcsr.cause %u", h, dcsr_cause(dcsr)));
+    debugger.resume(h);
+    expect_running(debugger, h);
+    expect_equal(debugger.read(kDmHaltSum0), 0, format("haltsum0 after hart %u resumed", h));
+  }
+
+  // A resume of a running hart is acknowledged at once
+  debugger.resume(0);
+
+  // Every hart of a cluster together
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    const uint32_t harts = cluster_harts(c);
+    for (unsigned k = 0; k < kBuild.cores; ++k) debugger.request_halt(c * kBuild.cores + k);
+    sim.wait([&] { return debugger.read(kDmHaltSum0) == harts; }, Debugger::kHaltLimit,
+             format("haltsum0 to show every hart of cluster %u", c));
+    for (unsigned k = 0; k < kBuild.cores; ++k) {
+      const unsigned h = c * kBuild.cores + k;
+      debugger.clear_halt(h);
+      expect_equal(debugger.read_register(kCsrDpc), spin, format("dpc of hart %u", h));
+    }
+    for (unsigned k = 0; k < kBuild.cores; ++k) debugger.resume(c * kBuild.cores + k);
+    expect_equal(debugger.read(kDmHaltSum0), 0, format("haltsum0 after cluster %u resumed", c));
+    for (unsigned k = 0; k < kBuild.cores; ++k) expect_running(debugger, c * kBuild.cores + k);
+  }
+  return format("%u harts halted alone and by cluster, cycles=%llu", kBuild.harts(),
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// Abstract register access
+
+std::string test_debug_registers(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeRegisters);
+  target.run.boot(all_harts());
+  target.wait_ready(all_harts());
+  const uint32_t spin = target.symbol("debug_spin");
+  unsigned checked = 0;
+
+  for (unsigned h = 0; h < kBuild.harts(); ++h) {
+    halt_at(debugger, sim, h, spin);
+    for (unsigned i = 0; i < 32; ++i) {
+      expect_equal(debugger.read_register(kRegGpr + i), expected_gpr(h, i), format("hart %u x%u", h, i));
+      ++checked;
+    }
+    auto csr = [&](uint32_t number, uint32_t value, const char *name) {
+      expect_equal(debugger.read_register(number), value, format("hart %u %s", h, name));
+      ++checked;
+    };
+    csr(kCsrMhartid, h, "mhartid");
+    csr(kCsrMscratch, kScratchBase | h, "mscratch");
+    csr(kCsrMepc, target.symbol("debug_step_code"), "mepc");
+    csr(kCsrMcause, kMcauseValue, "mcause");
+    csr(kCsrMtvec, target.symbol("debug_trap"), "mtvec");
+    csr(kCsrDpc, spin, "dpc");
+    csr(kCsrVl, kTargetVl, "vl");
+    csr(kCsrVtype, kTargetVtype, "vtype");
+    csr(kCsrVstart, 0, "vstart");
+    csr(kCsrVlenb, kBuild.vlen() / 8, "vlenb");
+    const uint32_t mstatus = debugger.read_register(kCsrMstatus);
+    if ((mstatus & kMstatusVs) != kMstatusVs || !(mstatus & kMstatusSd)) {
+      throw TestFailure(format("hart %u mstatus 0x%08x, expected VS dirty and SD set", h, mstatus));
+    }
+    const uint32_t dcsr = debugger.read_register(kCsrDcsr);
+    if (dcsr_cause(dcsr) != kCauseHaltReq || (dcsr & kDcsrPrvMask) != 3 || (dcsr >> 28) != 4) {
+      throw TestFailure(format("hart %u dcsr 0x%08x, expected xdebugver 4, cause 3 and prv 3", h, dcsr));
+    }
+
+    // A halted hart retires nothing
+    const uint64_t instret = debugger.read_counter(kCsrMinstret, kCsrMinstreth);
+    const uint64_t cycles = debugger.read_counter(kCsrMcycle, kCsrMcycleh);
+    if (instret == 0 || cycles < instret) {
+      throw TestFailure(format("hart %u minstret %llu and mcycle %llu after its program ran", h,
+                               static_cast<unsigned long long>(instret), static_cast<unsigned long long>(cycles)));
+    }
+    sim.run(100);
+    if (debugger.read_counter(kCsrMinstret, kCsrMinstreth) != instret) {
+      throw TestFailure(format("hart %u minstret moved while halted", h));
+    }
+    checked += 5;
+    debugger.resume(h);
+  }
+
+  // Writes, on the last core of every cluster
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    const unsigned h = c * kBuild.cores + kBuild.cores - 1;
+    halt_at(debugger, sim, h, spin);
+    for (unsigned i = 1; i < 32; ++i) debugger.write_register(kRegGpr + i, ~expected_gpr(h, i));
+    for (unsigned i = 1; i < 32; ++i) {
+      expect_equal(debugger.read_register(kRegGpr + i), ~expected_gpr(h, i), format("hart %u x%u after a write", h, i));
+    }
+    debugger.write_register(kRegGpr, 0x12345678u);
+    expect_equal(debugger.read_register(kRegGpr), 0, format("hart %u x0 after a write", h));
+    debugger.write_register(kCsrMscratch, 0x5A5A0000u | h);
+    expect_equal(debugger.read_register(kCsrMscratch), 0x5A5A0000u | h, format("hart %u mscratch after a write", h));
+    debugger.write_register(kCsrMepc, spin);
+    expect_equal(debugger.read_register(kCsrMepc), spin, format("hart %u mepc after a write", h));
+    for (unsigned i = 1; i < 32; ++i) debugger.write_register(kRegGpr + i, expected_gpr(h, i));
+    checked += 66;
+  }
+
+  // cmderr, on the last hart, which is still halted
+  const unsigned h = kBuild.harts() - 1;
+  debugger.select(h);
+  auto expect_cmderr = [&](unsigned got, unsigned expected, const char *what) {
+    if (got != expected) throw TestFailure(format("%s gave cmderr %u, expected %u", what, got, expected));
+    ++checked;
+  };
+  uint32_t value = 0;
+  expect_cmderr(debugger.read_command(kRegGpr + 1, value, kAarSize64), kCmdErrNotSupported,
+                "a 64-bit register read");
+  expect_cmderr(debugger.read_command(kRegGpr + 1, value, kPostIncrement), kCmdErrNotSupported,
+                "a read with aarpostincrement");
+  debugger.write(kDmCommand, 1u << 24);
+  expect_cmderr(debugger.wait_command(), kCmdErrNotSupported, "a quick access command");
+  debugger.clear_cmderr();
+  expect_cmderr(debugger.read_command(0x7C0, value), kCmdErrException, "a read of a CSR the core does not have");
+  expect_cmderr(debugger.write_command(kCsrMhartid, 7), kCmdErrException, "a write of mhartid");
+  expect_equal(debugger.read_register(kCsrMhartid), h, "mhartid after a rejected write");
+
+  // A command is ignored while cmderr holds an error
+  debugger.write(kDmCommand, kAarSize64 | kTransfer | (kRegGpr + 1));
+  debugger.write(kDmData0, 0xDEAD0000u);
+  debugger.write(kDmCommand, kAarSize32 | kTransfer | kCommandWrite | (kRegGpr + 6));
+  expect_cmderr(debugger.wait_command(), kCmdErrNotSupported, "the first of two commands");
+  debugger.clear_cmderr();
+  expect_equal(debugger.read_register(kRegGpr + 6), expected_gpr(h, 6), "x6 after a command sent with cmderr set");
+
+  // A command without transfer does nothing
+  debugger.write(kDmCommand, kAarSize32 | (kRegGpr + 4));
+  expect_cmderr(debugger.wait_command(), kCmdErrNone, "a command without transfer");
+
+  // Harts that are not halted
+  debugger.resume(h);
+  expect_cmderr(debugger.read_command(kRegGpr + 1, value), kCmdErrHaltResume, "a read on a running hart");
+  debugger.select(kBuild.harts());
+  expect_cmderr(debugger.read_command(kRegGpr + 1, value), kCmdErrHaltResume, "a read on a nonexistent hart");
+  return format("%u register checks, cycles=%llu", checked, static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// cmderr 1. A command and a second DMI access follow each other back to
+// back, and the second one must find the first still busy at least once.
+
+std::string test_debug_busy(Sim &sim, const Options &options) {
+  start(sim, 1000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeRegisters);
+  target.run.boot(all_harts());
+  target.wait_ready(all_harts());
+  const uint32_t spin = target.symbol("debug_spin");
+  unsigned busy = 0;
+  unsigned attempts = 0;
+
+  for (unsigned h = 0; h < kBuild.harts(); ++h) {
+    halt_at(debugger, sim, h, spin);
+    for (unsigned variant = 0; variant < 3; ++variant) {
+      ++attempts;
+      debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 2));
+      if (variant == 0) debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 3));
+      if (variant == 1) debugger.read(kDmData0);
+      if (variant == 2) debugger.write(kDmData0, 0);
+      const unsigned error = debugger.wait_command();
+      if (error != kCmdErrNone && error != kCmdErrBusy) {
+        throw TestFailure(format("hart %u: an access behind a command gave cmderr %u", h, error));
+      }
+      if (error == kCmdErrBusy) {
+        ++busy;
+        debugger.clear_cmderr();
+        expect_equal(debugger.read(kDmData0), expected_gpr(h, 2), "data0 after an access that found the command busy");
+      }
+    }
+    debugger.resume(h);
+  }
+  if (busy == 0) {
+    throw TestFailure(format("no access found a command busy in %u attempts, so the busy rules were not checked",
+                             attempts));
+  }
+  return format("%u of %u accesses found the command busy", busy, attempts);
+}
+
+// Single step over ALU, vector and trapping instructions
+
+std::string test_debug_step(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeRegisters);
+  target.run.boot(all_harts());
+  target.wait_ready(all_harts());
+  const uint32_t spin = target.symbol("debug_spin");
+  const uint32_t code = target.symbol("debug_step_code");
+  const uint32_t trap = target.symbol("debug_step_trap");
+  const uint32_t handler = target.symbol("debug_trap");
+  unsigned steps = 0;
+
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    const unsigned h = c * kBuild.cores + kBuild.cores - 1;
+    halt_at(debugger, sim, h, spin);
+
+    // Five halfwords in, and a filled output so that the tail shows
+    const uint32_t input = tcdm_base(c) + 0x2000 + 0x100 * hart_core(h);
+    const uint32_t output = input + 0x40;
+    uint16_t values[6];
+    for (unsigned i = 0; i < 6; ++i) values[i] = static_cast<uint16_t>(sim.env.random.word());
+    for (unsigned i = 0; i < 3; ++i) {
+      if (debugger.sb_write(input + 4 * i, values[2 * i] | static_cast<uint32_t>(values[2 * i + 1]) << 16)) {
+        throw TestFailure("a system bus write of the step input failed");
+      }
+      if (debugger.sb_write(output + 4 * i, 0xFFFFFFFFu)) throw TestFailure("a system bus write failed");
+    }
+    debugger.select(h);
+    debugger.write_register(kRegGpr + 10, input);
+    debugger.write_register(kRegGpr + 11, output);
+    debugger.write_register(kCsrDpc, code);
+    const uint32_t dcsr = debugger.read_register(kCsrDcsr);
+    debugger.write_register(kCsrDcsr, dcsr | kDcsrStep);
+
+    auto step_to = [&](uint32_t pc, const char *what) {
+      debugger.step(h);
+      const uint32_t dpc = debugger.read_register(kCsrDpc);
+      if (dpc != pc) throw TestFailure(format("hart %u: after a step over %s dpc is 0x%08x, expected 0x%08x", h, what,
+                                              dpc, pc));
+      const uint32_t cause = dcsr_cause(debugger.read_register(kCsrDcsr));
+      if (cause != kCauseStep) throw TestFailure(format("hart %u: dcsr.cause %u after a step", h, cause));
+      ++steps;
+    };
+    step_to(code + 4, "addi");
+    expect_equal(debugger.read_register(kRegGpr + 5), expected_gpr(h, 5) + 1, "x5 after the stepped addi");
+    step_to(code + 8, "vle16.v");
+    step_to(code + 12, "vadd.vv");
+    step_to(trap, "vse16.v");
+
+    // The stepped store is complete once the hart has halted again
+    for (unsigned i = 0; i < 3; ++i) {
+      uint32_t word = 0;
+      if (debugger.sb_read(output + 4 * i, word)) throw TestFailure("a system bus read of the step output failed");
+      const uint16_t low = static_cast<uint16_t>(2 * values[2 * i]);
+      const uint16_t high = i == 2 ? 0xFFFF : static_cast<uint16_t>(2 * values[2 * i + 1]);
+      expect_equal(word, low | static_cast<uint32_t>(high) << 16, format("output word %u of the stepped vector store", i));
+    }
+
+    debugger.select(h);
+    step_to(handler, "an illegal instruction");
+    expect_equal(debugger.read_register(kCsrMcause), kIllegalInstruction, "mcause after stepping into the trap");
+    expect_equal(debugger.read_register(kCsrMepc), trap, "mepc after stepping into the trap");
+    step_to(handler + 4, "the first instruction of the handler");
+
+    debugger.write_register(kCsrDcsr, dcsr & ~kDcsrStep);
+    debugger.write_register(kCsrDpc, spin);
+    debugger.resume(h);
+    expect_running(debugger, h);
+  }
+  return format("%u steps, cycles=%llu", steps, static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// System bus access
+
+std::string test_debug_sba(Sim &sim, const Options &) {
+  start(sim, 1000000);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  Debugger debugger(sim);
+  debugger.activate();
+  unsigned accesses = 0;
+
+  const uint32_t sbcs = debugger.read(kDmSbCs);
+  expect_equal(sbcs, 1u << 29 | 2u << kSbAccessShift | 32u << 5 | 1u << 2, "sbcs after reset");
+
+  struct Window {
+    const char *name;
+    uint32_t base;
+    uint32_t size;
+  };
+  std::vector<Window> windows;
+  for (unsigned c = 0; c < kBuild.clusters; ++c) windows.push_back({"shared memory", tcdm_base(c), kBuild.tcdm_bytes});
+  windows.push_back({"L2", kL2Base, kBuild.l2_bytes});
+  windows.push_back({"DRAM", kDramBase + 0x100000, 0x1000});
+
+  for (const Window &window : windows) {
+    const uint32_t first = window.base + 0x40;
+    const uint32_t last = window.base + window.size - 4;
+
+    // Single accesses at both ends
+    for (uint32_t address : {first, last}) {
+      const uint32_t value = sim.env.random.word();
+      if (debugger.sb_write(address, value)) throw TestFailure(format("%s write at 0x%08x failed", window.name, address));
+      uint32_t read = 0;
+      if (debugger.sb_read(address, read)) throw TestFailure(format("%s read at 0x%08x failed", window.name, address));
+      expect_equal(read, value, format("%s word 0x%08x", window.name, address));
+      if (window.base == kDramBase + 0x100000) expect_equal(sim.dram.read32(address), value, "the DRAM model word");
+      accesses += 2;
+    }
+
+    // Bursts with autoincrement
+    constexpr unsigned kBurst = 8;
+    const uint32_t burst = window.base + 0x100;
+    uint32_t values[kBurst];
+    debugger.sb_configure(kSbAutoIncrement);
+    debugger.write(kDmSbAddress0, burst);
+    for (unsigned i = 0; i < kBurst; ++i) {
+      values[i] = sim.env.random.word();
+      debugger.write(kDmSbData0, values[i]);
+      if (debugger.sb_wait()) throw TestFailure(format("%s burst write %u failed", window.name, i));
+    }
+    expect_equal(debugger.read(kDmSbAddress0), burst + 4 * kBurst, "sbaddress0 after a write burst");
+    debugger.sb_configure(kSbAutoIncrement | kSbReadOnAddr | kSbReadOnData);
+    debugger.write(kDmSbAddress0, burst);
+    for (unsigned i = 0; i < kBurst; ++i) {
+      if (debugger.sb_wait()) throw TestFailure(format("%s burst read %u failed", window.name, i));
+      if (i == kBurst - 1) debugger.sb_configure(kSbAutoIncrement);
+      expect_equal(debugger.read(kDmSbData0), values[i], format("%s burst word %u", window.name, i));
+    }
+    expect_equal(debugger.read(kDmSbAddress0), burst + 4 * kBurst, "sbaddress0 after a read burst");
+    accesses += 2 * kBurst;
+  }
+
+  // Sizes other than 32 bits and misaligned addresses never reach the bus
+  const uint32_t probe = kDramBase + 0x100040;
+  const uint32_t kept = sim.dram.read32(probe);
+  for (uint32_t access : {0u, 1u, 3u, 4u}) {
+    debugger.write(kDmSbCs, access << kSbAccessShift);
+    debugger.write(kDmSbAddress0, probe);
+    debugger.write(kDmSbData0, ~kept);
+    const unsigned error = debugger.sb_wait();
+    if (error != 4) throw TestFailure(format("sbaccess %u gave sberror %u, expected 4", access, error));
+    debugger.sb_clear_error();
+  }
+  debugger.sb_configure(0);
+  debugger.write(kDmSbAddress0, probe + 2);
+  debugger.write(kDmSbData0, ~kept);
+  if (debugger.sb_wait() != 3) throw TestFailure("a misaligned write did not give sberror 3");
+  debugger.sb_clear_error();
+  expect_equal(sim.dram.read32(probe), kept, "the DRAM word after rejected writes");
+
+  // Error responses, and no access while sberror is set
+  std::vector<uint32_t> failing = {0x00001000u, 0x20000000u, tcdm_base(0) + kBuild.tcdm_bytes,
+                                    kL2Base + kBuild.l2_bytes, kSlvErrBase};
+  if (kBuild.clusters < 4) failing.push_back(tcdm_base(kBuild.clusters));
+  for (uint32_t address : failing) {
+    uint32_t value = 0;
+    const unsigned error = debugger.sb_read(address, value);
+    if (error != 2) throw TestFailure(format("a read of 0x%08x gave sberror %u, expected 2", address, error));
+    debugger.sb_configure(kSbAutoIncrement);
+    debugger.write(kDmSbAddress0, address);
+    debugger.write(kDmSbData0, 0);
+    if (debugger.sb_wait() != 2) throw TestFailure(format("a write to 0x%08x did not give sberror 2", address));
+    expect_equal(debugger.read(kDmSbAddress0), address, "sbaddress0 after a failed access");
+    debugger.write(kDmSbAddress0, probe);
+    debugger.write(kDmSbData0, ~kept);
+    debugger.sb_wait();
+    expect_equal(sim.dram.read32(probe), kept, "the DRAM word after a write with sberror set");
+    debugger.sb_clear_error();
+    accesses += 3;
+  }
+
+  // sbbusyerror for an access started while one is in flight
+  sim.dram.settings.latency_min = 200;
+  sim.dram.settings.latency_max = 250;
+  debugger.sb_configure(kSbReadOnAddr);
+  debugger.write(kDmSbAddress0, probe);
+  debugger.write(kDmSbAddress0, probe + 4);
+  const uint32_t busy_status = debugger.read(kDmSbCs);
+  if (!(busy_status & kSbBusyError)) throw TestFailure("an sbaddress0 write during a DRAM read did not set sbbusyerror");
+  sim.wait([&] { return !(debugger.read(kDmSbCs) & kSbBusy); }, 4000, "sbbusy to clear");
+  expect_equal(debugger.read(kDmSbData0), kept, "sbdata0 of the read that set sbbusyerror");
+  debugger.sb_clear_error();
+  return format("%u bus accesses, cycles=%llu", accesses, static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// A core halted while it waits at a barrier
+
+std::string test_debug_barrier_halt(Sim &sim, const Options &options) {
+  start(sim, 1000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeBarrier);
+  const uint32_t arrived = target.symbol("debug_arrived");
+  const uint32_t released = target.symbol("debug_released");
+  const uint32_t wait = target.symbol("debug_barrier_wait");
+  target.run.boot(cluster_harts(0));
+
+  sim.wait(
+      [&] {
+        for (unsigned k = 1; k < kBuild.cores; ++k) {
+          if (sim.dram.read32(arrived + 4 * k) != 1) return false;
+        }
+        return true;
+      },
+      200000, "every member core to arrive at the barrier");
+  sim.run(1000);
+
+  const unsigned h = 1;
+  debugger.halt(h);
+  expect_equal(debugger.read_register(kCsrDpc), wait, "dpc of the core halted in its wait load");
+  const uint32_t cause = dcsr_cause(debugger.read_register(kCsrDcsr));
+  if (cause != kCauseHaltReq) throw TestFailure(format("dcsr.cause %u", cause));
+  expect_equal(sim.dram.read32(released + 4 * h), 0, "the release mark of the halted core");
+
+  // The wait runs again and still waits
+  debugger.resume(h);
+  sim.run(500);
+  expect_running(debugger, h);
+  expect_equal(sim.dram.read32(released + 4 * h), 0, "the release mark after resume, before the release");
+
+  sim.apb_write(apb_doorbell(0), 1);
+  const uint32_t code = target.run.finish(200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  sim.wait(
+      [&] {
+        for (unsigned k = 1; k < kBuild.cores; ++k) {
+          if (sim.dram.read32(released + 4 * k) != 1) return false;
+        }
+        return true;
+      },
+      100000, "every member core to leave the barrier with status 1");
+  return format("halted at the wait load, released after resume, cycles=%llu",
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// Halts while vector stores are in flight
+
+std::string test_debug_vector_halt(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeVector, true);
+  const uint32_t bump = target.symbol("debug_vector_bump");
+  const uint32_t out = tcdm_base(0) + kVectorOut;
+  const uint32_t vlmax = kBuild.vlen() * 8 / 32;
+  const uint32_t slot_bytes = vlmax * 4;
+  target.run.boot(1);
+
+  unsigned inside = 0;
+  for (unsigned attempt = 0; attempt < 60 && inside < 3; ++attempt) {
+    sim.run(sim.env.random.range(50, 250));
+    debugger.halt(0);
+    const uint32_t dpc = debugger.read_register(kCsrDpc);
+    const uint32_t a1 = debugger.read_register(kRegGpr + 11);
+    const uint32_t iterations = debugger.read_register(kRegGpr + 8);
+    if (a1 < out || a1 > out + kVectorIterations * slot_bytes || iterations == kVectorIterations ||
+        dpc < bump - 12 || dpc > bump + 8) {
+      debugger.resume(0);
+      continue;
+    }
+    ++inside;
+    expect_equal(debugger.read_register(kCsrVl), vlmax, "vl in the vector loop");
+    expect_equal(debugger.read_register(kCsrVstart), 0, "vstart at a halt");
+
+    // Every store before dpc has landed, including one just issued
+    uint32_t complete = (a1 - out) / slot_bytes;
+    if (dpc == bump) ++complete;
+    const uint32_t from = complete > 2 ? complete - 2 : 0;
+    for (uint32_t slot = from; slot < complete; ++slot) {
+      for (uint32_t i = 0; i < vlmax; ++i) {
+        uint32_t value = 0;
+        if (debugger.sb_read(out + slot * slot_bytes + 4 * i, value)) throw TestFailure("a system bus read failed");
+        expect_equal(value, 2 * kVectorAddend * (slot + 1),
+                     format("element %u of slot %u at a halt with dpc 0x%08x", i, slot, dpc));
+      }
+    }
+    debugger.resume(0);
+  }
+  if (inside == 0) throw TestFailure("no halt landed inside the vector loop");
+
+  const uint32_t code = target.run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  target.run.compare("debug_vector_done", "debug_ready");
+  return format("%u halts inside the vector loop, compare=%s, cycles=%llu", inside, target.run.mode().c_str(),
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// ndmreset from the debugger
+
+std::string test_debug_ndmreset(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeRegisters);
+  const uint32_t entry = target.run.program.image.entry;
+  sim.apb_write(apb_irq_mask(0), 1);
+  target.run.boot(all_harts());
+  target.wait_ready(all_harts());
+
+  for (unsigned h = 0; h < kBuild.harts(); ++h) {
+    debugger.select(h);
+    if (!(debugger.status() & kAllHaveReset)) throw TestFailure(format("hart %u: havereset clear after reset", h));
+    debugger.set_control(kAckHaveReset);
+    if (debugger.status() & kAnyHaveReset) throw TestFailure(format("hart %u: havereset set after ackhavereset", h));
+  }
+
+  // State that ndmreset must leave alone
+  debugger.write(kDmData0, 0x13579BDFu);
+  debugger.sb_configure(0);
+  debugger.write(kDmSbAddress0, kDramBase + 0x200000);
+
+  // Halt on reset for the first and the last hart
+  const unsigned last = kBuild.harts() - 1;
+  debugger.request_halt(0);
+  debugger.wait_status(kAllHalted, "no halt");
+  target.clear_ready();
+  debugger.request_halt(last);
+  debugger.set_ndmreset(true, kHaltReq);
+  if (!(debugger.status() & kAllUnavail)) throw TestFailure("the selected hart is available during ndmreset");
+  sim.run(100);
+  for (unsigned h = 1; h < last; ++h) {
+    debugger.select(h);
+    const uint32_t status = debugger.status();
+    if (!(status & kAllUnavail) || (status & (kAllHalted | kAllRunning))) {
+      throw TestFailure(format("hart %u during ndmreset: dmstatus 0x%08x", h, status));
+    }
+  }
+  expect_equal(debugger.read(kDmHaltSum0), 0, "haltsum0 during ndmreset");
+  expect_equal(sim.apb_read(kApbBootAddr), entry, "BOOT_ADDR during ndmreset");
+  expect_equal(sim.apb_read(kApbFetchEn), all_harts(), "FETCH_EN during ndmreset");
+  expect_equal(sim.apb_read(apb_irq_mask(0)), 1, "IRQ_MASK[0] during ndmreset");
+  expect_equal(debugger.read(kDmData0), 0x13579BDFu, "data0 during ndmreset");
+  expect_equal(debugger.read(kDmSbAddress0), kDramBase + 0x200000, "sbaddress0 during ndmreset");
+  uint32_t word = 0;
+  if (debugger.sb_read(kDramBase + 0x200000, word)) throw TestFailure("a system bus read failed during ndmreset");
+  expect_equal(word, sim.dram.read32(kDramBase + 0x200000), "a DRAM word read over the bus during ndmreset");
+
+  debugger.select(last);
+  debugger.set_ndmreset(false, kHaltReq);
+  debugger.wait_status(kAllHalted, "no halt after ndmreset");
+  expect_equal(debugger.read_register(kCsrDpc), entry, "dpc of the last hart halted on reset");
+  debugger.clear_halt(last);
+  debugger.request_halt(0);
+  debugger.wait_status(kAllHalted, "no halt after ndmreset");
+  expect_equal(debugger.read_register(kCsrDpc), entry, "dpc of hart 0 halted on reset");
+  debugger.clear_halt(0);
+
+  // The other harts booted again
+  target.wait_ready(all_harts() & ~(1u | 1u << last));
+  for (unsigned h = 0; h < kBuild.harts(); ++h) {
+    debugger.select(h);
+    if (!(debugger.status() & kAllHaveReset)) throw TestFailure(format("hart %u: havereset clear after ndmreset", h));
+    debugger.set_control(kAckHaveReset);
+    if (debugger.status() & kAnyHaveReset) throw TestFailure(format("hart %u: havereset set after ackhavereset", h));
+  }
+  debugger.resume(0);
+  debugger.resume(last);
+  target.wait_ready(all_harts());
+  return format("halted on reset at 0x%08x, cycles=%llu", entry, static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// Requests Q-channel stops until the cluster's cores are asleep
+void stop_cluster(Sim &sim, unsigned cluster) {
+  for (unsigned attempt = 0; attempt < 20; ++attempt) {
+    sim.qchannel.request(cluster);
+    sim.wait([&] { return sim.qchannel.state(cluster) != QState::kRequest; }, 20000, "a Q-channel answer");
+    if (sim.qchannel.state(cluster) == QState::kStopped) return;
+    sim.qchannel.release(cluster);
+    sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000, "QDENY to fall");
+    sim.run(1000);
+  }
+  throw TestFailure(format("cluster %u denied every stop request", cluster));
+}
+
+// A stopped cluster seen from the debugger
+
+std::string test_debug_stopped_cluster(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModePark);
+  const uint32_t entry = target.run.program.image.entry;
+  target.run.boot(all_harts());
+  const unsigned cluster = kBuild.clusters - 1;
+  const unsigned h = cluster * kBuild.cores;
+  sim.run(5000);
+  stop_cluster(sim, cluster);
+
+  debugger.select(h);
+  const uint32_t status = debugger.status();
+  if (!(status & kAllUnavail) || (status & (kAllHalted | kAllRunning))) {
+    throw TestFailure(format("hart %u of the stopped cluster: dmstatus 0x%08x", h, status));
+  }
+  uint32_t value = 0;
+  unsigned error = debugger.sb_read(tcdm_base(cluster) + 0x40, value);
+  if (error != 2) throw TestFailure(format("a bus read of the stopped cluster gave sberror %u, expected 2", error));
+  error = debugger.sb_write(tcdm_base(cluster) + 0x40, 0);
+  if (error != 2) throw TestFailure(format("a bus write to the stopped cluster gave sberror %u, expected 2", error));
+  if (debugger.sb_write(tcdm_base(0) + 0x40, 0x600Du) || debugger.sb_read(tcdm_base(0) + 0x40, value) ||
+      value != 0x600Du) {
+    throw TestFailure("a bus access to cluster 0 failed while the last cluster was stopped");
+  }
+
+  // Requests to an unavailable hart
+  debugger.select(h);
+  debugger.set_control(kResumeReq);
+  if (debugger.status() & kAllResumeAck) throw TestFailure("a resume of an unavailable hart was acknowledged");
+  debugger.request_halt(h);
+  sim.run(200);
+  if (!(debugger.status() & kAllUnavail)) throw TestFailure("a halt request made a stopped hart available");
+  if (debugger.read_command(kRegGpr + 1, value) != kCmdErrHaltResume) {
+    throw TestFailure("a command to an unavailable hart did not give cmderr 4");
+  }
+
+  // The request takes effect when the cluster restarts
+  sim.qchannel.release(cluster);
+  sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000, "QACCEPTn to rise");
+  debugger.wait_status(kAllHalted, "no halt when the cluster restarted");
+  expect_equal(debugger.read_register(kCsrDpc), entry, "dpc of the hart halted at restart");
+  debugger.clear_halt(h);
+  debugger.resume(h);
+  expect_running(debugger, h);
+  return format("cycles=%llu", static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// A halted hart makes the cluster deny a Q-channel request
+
+std::string test_debug_qchannel_halted(Sim &sim, const Options &options) {
+  start(sim, 1000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModePark);
+  target.run.boot(cluster_harts(0));
+  sim.run(5000);
+
+  debugger.halt(0);
+  sim.qchannel.request(0);
+  sim.wait([&] { return sim.qchannel.state(0) != QState::kRequest; }, 20000, "a Q-channel answer");
+  if (sim.qchannel.state(0) != QState::kDenied) throw TestFailure("a request with hart 0 halted was accepted");
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall");
+
+  debugger.resume(0);
+  stop_cluster(sim, 0);
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise");
+  return format("denied while halted, stopped after resume, cycles=%llu",
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
+// Counters
+
+struct Snapshot {
+  uint32_t instret;
+  uint32_t cycles;
+  uint32_t events[6];  // mhpmcounter3 to mhpmcounter8
+};
+
+enum Event { kSharedMiss = 0, kL0Miss, kConflictStall, kVectorIssued, kVectorStall, kSleepRequest };
+
+Snapshot read_snapshot(Sim &sim, uint32_t address) {
+  Snapshot snapshot{};
+  snapshot.instret = sim.dram.read32(address);
+  snapshot.cycles = sim.dram.read32(address + 4);
+  for (unsigned i = 0; i < 6; ++i) snapshot.events[i] = sim.dram.read32(address + 8 + 4 * i);
+  return snapshot;
+}
+
+void expect_range(uint32_t value, uint32_t low, uint32_t high, const std::string &what) {
+  if (value < low || value > high) throw TestFailure(format("%s is %u, expected %u to %u", what.c_str(), value, low, high));
+}
+
+// minstret of a straight block of 32-bit instructions, from its labels, and
+// the same difference from the reference
+uint32_t check_instret(Sim &sim, ProgramRun &run, const std::string &block, const Snapshot &snapshot) {
+  const uint32_t count = (run.program.symbol(block + "_end") - run.program.symbol(block + "_start")) / 4;
+  expect_equal(snapshot.instret, count, "minstret over " + block);
+  uint32_t model = 0;
+  sim.reference.read(run.program.symbol(block), &model, 4);
+  expect_equal(model, count, "the reference minstret over " + block);
+  return count;
+}
+
+std::unique_ptr<ProgramRun> run_counters(Sim &sim, const Options &options) {
+  start(sim, 1500000);
+  std::unique_ptr<ProgramRun> run(new ProgramRun(sim, program_path(options, "top/counters")));
+  run->boot(cluster_harts(0));
+  const uint32_t code = run->finish(600000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  return run;
+}
+
+std::string test_counters_software(Sim &sim, const Options &options) {
+  std::unique_ptr<ProgramRun> run = run_counters(sim, options);
+  const Program &program = run->program;
+
+  // Block 1: eight vector instructions, no data access
+  const Snapshot block1 = read_snapshot(sim, program.symbol("counters_block1"));
+  const uint32_t instret1 = check_instret(sim, *run, "counters_block1", block1);
+  const uint32_t first_line = program.symbol("counters_block1_start") / 32;
+  const uint32_t lines = (program.symbol("counters_block1_end") + 12) / 32 - first_line + 1;
+  expect_range(block1.events[kL0Miss], lines - 1, lines + 1, "L0 misses over block 1");
+  expect_range(block1.events[kSharedMiss], lines - 1, block1.events[kL0Miss], "shared-cache misses over block 1");
+  expect_equal(block1.events[kConflictStall], 0, "data-port stalls over block 1");
+  expect_equal(block1.events[kVectorIssued], 8, "vector instructions over block 1");
+  expect_range(block1.events[kVectorStall], 0, block1.cycles, "vector stall cycles over block 1");
+  expect_equal(block1.events[kSleepRequest], 0, "sleep requests over block 1");
+  expect_range(block1.cycles, instret1, 100000, "mcycle over block 1");
+
+  // Block 2: three wait loads
+  const Snapshot block2 = read_snapshot(sim, program.symbol("counters_block2"));
+  check_instret(sim, *run, "counters_block2", block2);
+  expect_equal(block2.events[kSleepRequest], 3, "sleep requests over block 2");
+  expect_equal(block2.events[kVectorIssued], 0, "vector instructions over block 2");
+
+  // Block 3: loads held behind vector stores
+  const Snapshot block3 = read_snapshot(sim, program.symbol("counters_block3"));
+  check_instret(sim, *run, "counters_block3", block3);
+  expect_equal(block3.events[kVectorIssued], 4, "vector instructions over block 3");
+  expect_range(block3.events[kVectorStall], 4, block3.cycles, "vector stall cycles over block 3");
+
+  // Block 4: everything inhibited
+  const Snapshot block4 = read_snapshot(sim, program.symbol("counters_block4"));
+  expect_equal(block4.instret, 0, "minstret while inhibited");
+  uint32_t model = 0;
+  sim.reference.read(program.symbol("counters_block4"), &model, 4);
+  expect_equal(model, 0, "the reference minstret while inhibited");
+  expect_equal(block4.cycles, 0, "mcycle while inhibited");
+  for (unsigned i = 0; i < 6; ++i) expect_equal(block4.events[i], 0, format("mhpmcounter%u while inhibited", i + 3));
+
+  // Register fields and user-mode access
+  const uint32_t traps = program.symbol("counters_user_traps");
+  expect_equal(sim.dram.read32(program.symbol("counters_inhibit_bits")), kCounterBits, "mcountinhibit");
+  expect_equal(sim.dram.read32(program.symbol("counters_upper_halves")), 0, "the upper halves of the event counters");
+  expect_equal(sim.dram.read32(traps), 8, "traps of user counter reads with mcounteren clear");
+  expect_equal(sim.dram.read32(traps + 4), 1, "traps of user counter reads with mcounteren set");
+  expect_equal(sim.dram.read32(traps + 8), kCounterBits, "mcounteren");
+  for (uint32_t offset : {0u, 4u, 8u}) {
+    sim.reference.read(traps + offset, &model, 4);
+    expect_equal(model, sim.dram.read32(traps + offset), "the reference's user-mode result");
+  }
+  return format("L0 misses %u over %u lines, vector stalls %u, cycles=%llu", block1.events[kL0Miss], lines,
+                block3.events[kVectorStall], static_cast<unsigned long long>(sim.env.cycle));
+}
+
+std::string test_counters_gated(Sim &sim, const Options &options) {
+  std::unique_ptr<ProgramRun> run = run_counters(sim, options);
+  const Program &program = run->program;
+  const Snapshot sleep = read_snapshot(sim, program.symbol("counters_sleep"));
+  const uint32_t instret = check_instret(sim, *run, "counters_sleep", sleep);
+  const uint32_t delay = sim.dram.read32(program.symbol("counters_delay_cycles"));
+  if (delay < 6000) throw TestFailure(format("core 0 counted %u cycles over a loop of 3000 iterations", delay));
+  expect_equal(sleep.events[kSleepRequest], 1, "sleep requests of core 1");
+  expect_range(sleep.cycles, instret, delay / 4,
+               format("mcycle of core 1 over a sleep of at least %u cycles", delay));
+  return format("core 1 counted %u cycles while core 0 counted %u", sleep.cycles, delay);
+}
+
+// Counters through abstract access, stepped beside the reference model
+
+std::string test_counters_abstract(Sim &sim, const Options &options) {
+  constexpr unsigned kSteps = 52;
+  start(sim, 1000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  Target target(sim, options, kModeRegisters);
+  const uint32_t entry = target.run.program.image.entry;
+  const unsigned h = kBuild.harts() - 1;
+
+  fm_model_config_t config;
+  fm_model_default_config(FM_SMALL ? FM_BUILD_SMALL : FM_BUILD_LARGE, &config);
+  std::unique_ptr<fm_model_t, void (*)(fm_model_t *)> model(fm_model_create(&config), fm_model_destroy);
+  uint32_t model_entry = 0;
+  const std::string path = program_path(options, "top/debug_target");
+  if (fm_model_load_elf(model.get(), path.c_str(), &model_entry) != 0) throw TestFailure("the model could not load " + path);
+  fm_model_reset_hart(model.get(), h, entry);
+  fm_model_set_fetch_enable(model.get(), h, 1);
+
+  sim.apb_write(kApbBootAddr, entry);
+  debugger.request_halt(h);
+  target.run.boot(1u << h);
+  debugger.wait_status(kAllHalted, "no halt before the first fetch");
+  debugger.clear_halt(h);
+  expect_equal(debugger.read_register(kCsrDpc), entry, "dpc of a hart halted before its first fetch");
+
+  const uint64_t instret_start = debugger.read_counter(kCsrMinstret, kCsrMinstreth);
+  const uint64_t cycles_start = debugger.read_counter(kCsrMcycle, kCsrMcycleh);
+  uint32_t model_start = 0;
+  fm_model_read_csr(model.get(), h, kCsrMinstret, &model_start);
+  const uint32_t dcsr = debugger.read_register(kCsrDcsr);
+  debugger.write_register(kCsrDcsr, dcsr | kDcsrStep);
+
+  for (unsigned k = 1; k <= kSteps; ++k) {
+    debugger.step(h);
+    fm_commit_t commit;
+    const fm_step_status_t status = fm_model_step(model.get(), h, &commit);
+    if (status != FM_STEP_COMMIT) throw TestFailure(format("the model did not commit step %u", k));
+    expect_equal(debugger.read_register(kCsrDpc), fm_model_read_pc(model.get(), h), format("dpc after step %u", k));
+  }
+  for (unsigned i = 1; i < 32; ++i) {
+    expect_equal(debugger.read_register(kRegGpr + i), fm_model_read_xreg(model.get(), h, i),
+                 format("x%u after %u steps", i, kSteps));
+  }
+
+  const uint64_t instret = debugger.read_counter(kCsrMinstret, kCsrMinstreth) - instret_start;
+  uint32_t model_instret = 0;
+  fm_model_read_csr(model.get(), h, kCsrMinstret, &model_instret);
+  if (instret != kSteps || model_instret - model_start != kSteps) {
+    throw TestFailure(format("minstret advanced by %llu over %u steps, reference %u",
+                             static_cast<unsigned long long>(instret), kSteps, model_instret - model_start));
+  }
+  const uint64_t cycles = debugger.read_counter(kCsrMcycle, kCsrMcycleh) - cycles_start;
+  if (cycles < kSteps) throw TestFailure(format("mcycle advanced by %llu over %u steps",
+                                                static_cast<unsigned long long>(cycles), kSteps));
+  const uint32_t misses = debugger.read_register(kCsrMhpmcounter3 + kL0Miss);
+  if (misses == 0) throw TestFailure("no L0 miss counted after the first fetches");
+
+  // Counters hold while inhibited
+  debugger.write_register(kCsrMcountinhibit, kCounterBits);
+  debugger.step(h);
+  fm_commit_t commit;
+  fm_model_step(model.get(), h, &commit);
+  expect_equal(debugger.read_register(kCsrMinstret), static_cast<uint32_t>(instret_start + kSteps),
+               "minstret after an inhibited step");
+  debugger.write_register(kCsrMcountinhibit, 0);
+
+  debugger.write_register(kCsrDcsr, dcsr & ~kDcsrStep);
+  debugger.resume(h);
+  target.wait_ready(1u << h);
+  return format("%u steps beside the reference, mcycle %llu, L0 misses %u", kSteps,
+                static_cast<unsigned long long>(cycles), misses);
+}
+
+const RegisterTests registered({
+    {"debug_run_control", false, test_debug_run_control},
+    {"debug_registers", false, test_debug_registers},
+    {"debug_busy", false, test_debug_busy},
+    {"debug_step", false, test_debug_step},
+    {"debug_sba", false, test_debug_sba},
+    {"debug_barrier_halt", false, test_debug_barrier_halt},
+    {"debug_vector_halt", false, test_debug_vector_halt},
+    {"debug_ndmreset", false, test_debug_ndmreset},
+    {"debug_stopped_cluster", false, test_debug_stopped_cluster},
+    {"debug_qchannel_halted", false, test_debug_qchannel_halted},
+    {"counters_software", false, test_counters_software},
+    {"counters_gated", false, test_counters_gated},
+    {"counters_abstract", false, test_counters_abstract},
+});
+
+}  // namespace
+
+}  // namespace fmh
