@@ -18,7 +18,8 @@ TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
 TOP_TESTS_MESH :=
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
-	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_gated counters_abstract
+	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
+	counters_abstract
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \

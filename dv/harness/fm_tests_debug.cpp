@@ -877,6 +877,22 @@ std::string test_counters_software(Sim &sim, const Options &options) {
                 block3.events[kVectorStall], static_cast<unsigned long long>(sim.env.cycle));
 }
 
+// Eight LMUL 8 additions of two cycles per register each. The queue holds
+// four and one executes, so the last enters the queue no earlier than three
+// instructions after the first started.
+std::string test_counters_vector_stall(Sim &sim, const Options &options) {
+  constexpr uint32_t kInstructions = 8;
+  constexpr uint32_t kQueue = 4;
+  constexpr uint32_t kLaneCycles = 2 * 8;
+  std::unique_ptr<ProgramRun> run = run_counters(sim, options);
+  const Snapshot block5 = read_snapshot(sim, run->program.symbol("counters_block5"));
+  check_instret(sim, *run, "counters_block5", block5);
+  expect_equal(block5.events[kVectorIssued], kInstructions, "vector instructions over block 5");
+  const uint32_t stalls = (kInstructions - kQueue - 1) * kLaneCycles - kInstructions;
+  expect_range(block5.events[kVectorStall], stalls, block5.cycles, "vector stall cycles over block 5");
+  return format("%u vector stall cycles in %u cycles", block5.events[kVectorStall], block5.cycles);
+}
+
 std::string test_counters_gated(Sim &sim, const Options &options) {
   std::unique_ptr<ProgramRun> run = run_counters(sim, options);
   const Program &program = run->program;
@@ -977,6 +993,7 @@ const RegisterTests registered({
     {"debug_stopped_cluster", false, test_debug_stopped_cluster},
     {"debug_qchannel_halted", false, test_debug_qchannel_halted},
     {"counters_software", false, test_counters_software},
+    {"counters_vector_stall", false, test_counters_vector_stall},
     {"counters_gated", false, test_counters_gated},
     {"counters_abstract", false, test_counters_abstract},
 });

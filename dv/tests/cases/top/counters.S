@@ -4,6 +4,7 @@
   .equ DELAY_ITERATIONS, 3000
   .equ SLEEP_REQUESTS, 3
   .equ HELD_LOADS, 4
+  .equ QUEUE_FILL, 8
   .equ COUNTER_BITS, 0x1FD
   .equ SNAPSHOT_BYTES, 32
   .equ STORE_AREA, FM_TCDM_BASE + 0x400
@@ -116,6 +117,25 @@ counters_block3_end:
   counters_read a2, a3, a4, a5, a6, a7, t3, t4
   .option pop
   counters_store counters_block3
+
+  # Block 5: LMUL 8 additions back to back, more than the vector issue
+  # queue holds
+  vsetvli t1, zero, e32, m8, tu, mu
+  .option push
+  .option norvc
+  .balign 32
+  .globl counters_block5_start
+counters_block5_start:
+  counters_read s0, s1, s2, s3, s4, s5, s6, s7
+  .rept QUEUE_FILL
+  vadd.vv v8, v16, v24
+  .endr
+  .globl counters_block5_end
+counters_block5_end:
+  counters_read a2, a3, a4, a5, a6, a7, t3, t4
+  .option pop
+  counters_store counters_block5
+  vsetivli zero, 4, e32, m1, tu, mu
 
   # Block 4: the same kinds of work with every counter inhibited
   li t1, COUNTER_BITS
@@ -247,6 +267,9 @@ counters_block3:
   .zero SNAPSHOT_BYTES
   .globl counters_block4
 counters_block4:
+  .zero SNAPSHOT_BYTES
+  .globl counters_block5
+counters_block5:
   .zero SNAPSHOT_BYTES
   .globl counters_sleep
 counters_sleep:
