@@ -313,3 +313,180 @@ Known issues
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
   the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
   request with vector work queued (R-2) have no top-level test yet.
+
+Debug and counter tests
+-----------------------
+
+The debug tests drive the debug module the way an external debugger would,
+through the ``DMI[n]`` window of the host registers. The harness class
+``Debugger`` (``dv/harness/fm_debugger.h``) selects a hart with
+``hartsello``, halts and resumes it, steps it with ``dcsr.step``, runs
+abstract register commands through ``command`` and ``data0``, and reads and
+writes memory through ``sbcs``, ``sbaddress0`` and ``sbdata0``. Every wait
+on the debug module is bounded (4000 cycles for a halt or a bus access, 2000
+for a command), so a hart that never halts is a failure and not a hang.
+
+The cores run ``dv/tests/cases/top/debug_target.S``. The harness picks its
+behaviour by writing ``debug_mode`` in DRAM before boot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Mode
+     - Behaviour
+   * - 0
+     - Every hart sets ``mscratch``, ``mepc``, ``mcause``, ``mtvec`` and
+       ``vl``/``vtype`` (5, e16, m2), writes ``(0xA500_0000 | hart << 8) + i``
+       into every ``xi`` and spins on one jump (``debug_spin``). A step
+       sequence at ``debug_step_code`` holds an ``addi``, ``vle16.v``,
+       ``vadd.vv``, ``vse16.v`` and an illegal instruction.
+   * - 1
+     - The cores of cluster 0 meet at barrier 0. Core 0 arrives only after
+       a host doorbell, so the others sleep in their wait loads until then.
+   * - 2
+     - Every hart sleeps in WFI.
+   * - 3
+     - Hart 0 adds 3 twice per iteration into an LMUL 8 group and stores
+       each partial sum to its own slot in shared memory, 24 times. Slot i
+       must hold 6 (i + 1) in every element.
+
+Because the values are planted by the program, an abstract read has one
+right answer without the reference model. Where the program's behaviour
+does not depend on the debugger (mode 3 and the counter program), the
+reference model runs it too and the end state and exit code are compared.
+
+The counters program ``dv/tests/cases/top/counters.S`` runs on cores 0 and
+1 of cluster 0. Core 0 takes a snapshot of ``minstret``, ``mcycle`` and
+``mhpmcounter3`` to ``mhpmcounter8`` around five straight blocks of 32-bit
+instructions. Since a block has no branch, its ``minstret`` difference is
+the distance between its two labels divided by four, and the reference
+model must give the same number. The event counts are checked against
+bounds worked out from each block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Block
+     - Contents
+     - Bounds
+   * - 1
+     - 8 ``vadd.vv`` at LMUL 1 and 24 ALU instructions, no data access
+     - Vector instructions 8, sleep requests 0, data-port stalls 0. The
+       block spans L cache lines (6 in both builds) that no core has
+       fetched, so L0 misses are L - 1 to L + 1 (the first line can be
+       fetched before the first counter read, the line after the block
+       before the last one), and shared-cache misses are L - 1 to the L0
+       count.
+   * - 2
+     - 3 wait loads, each on a software event the core sends itself
+     - Sleep requests 3, vector instructions 0
+   * - 3
+     - 4 pairs of ``vse32.v`` and a ``lw`` of the same word
+     - Vector instructions 4, vector stall cycles at least 4, since each
+       load waits for the store before it
+   * - 4
+     - The same kinds of work with ``mcountinhibit`` at ``0x1FD``
+     - Every difference 0
+   * - 5
+     - 8 ``vadd.vv`` at LMUL 8, back to back
+     - Vector instructions 8, vector stall cycles at least
+       (8 - 4 - 1) x 16 - 8 = 40, because each instruction holds the lanes
+       for 16 cycles and the issue queue has four entries
+
+The program also reads the upper halves of the event counters (zero), and
+reads seven counters in user mode twice. With ``mcounteren`` clear every
+read traps (8 traps with the ``ecall`` back), with ``mcounteren`` at
+``0x1FD`` none does (1 trap). Meanwhile core 1 sleeps in a wait load while
+core 0 counts its own cycles over a 3000-iteration delay loop and then
+wakes it. Core 1's ``mcycle`` over the sleep must stay below a quarter of
+core 0's count, and its ``minstret`` must match the label distance exactly,
+so a count is neither lost nor doubled across the gated stretch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``debug_run_control``
+     - ``dmstatus`` version and authentication, ``hartinfo``,
+       ``abstractcs``, the ``hartsello`` width (5 bits large, 3 small) and
+       a nonexistent hart. Every hart is halted alone (``haltsum0``,
+       ``dcsr.cause`` 3) and resumed (``resumeack``, running), a running
+       hart's resume is acknowledged, and every cluster is halted and
+       resumed as a whole.
+   * - ``debug_registers``
+     - Every GPR of every hart and ``mhartid``, ``mscratch``, ``mepc``,
+       ``mcause``, ``mtvec``, ``dpc``, ``dcsr``, ``mstatus``, ``vl``,
+       ``vtype``, ``vstart``, ``vlenb``, ``mcycle`` and ``minstret`` (which
+       must not move while halted). Writes of every GPR, ``x0``,
+       ``mscratch`` and ``mepc`` on one hart per cluster. ``cmderr`` 2 for
+       a 64-bit access, ``aarpostincrement`` and a quick access, 3 for a
+       missing CSR and a write of ``mhartid``, 4 for a running and a
+       nonexistent hart, a command ignored while ``cmderr`` is set, and a
+       command without transfer.
+   * - ``debug_busy``
+     - A command followed back to back by a second command, a ``data0``
+       read and a ``data0`` write, on every hart. At least one must find
+       the command busy and set ``cmderr`` 1.
+   * - ``debug_step``
+     - One hart per cluster steps through ``debug_step_code``. ``dpc``
+       moves by one instruction with cause 4, the stepped ``vse16.v`` is in
+       memory (read over the system bus) when the hart has halted again,
+       with the tail element untouched, and the step over the illegal
+       instruction halts at the handler with ``mcause`` 2 and ``mepc`` at
+       the instruction.
+   * - ``debug_sba``
+     - ``sbcs`` reset value. Single reads and writes at both ends of every
+       cluster's shared memory and L2, and in DRAM (checked against the
+       DRAM model), and bursts of 8 with autoincrement and
+       ``sbreadondata``. ``sberror`` 4 for every other size, 3 for a
+       misaligned address, 2 for unmapped addresses, a missing cluster and
+       an SLVERR range (``sbaddress0`` stays), no access while ``sberror``
+       is set, and ``sbbusyerror`` for an address written during a slow
+       DRAM read.
+   * - ``debug_barrier_halt``
+     - A core waiting at a barrier is halted. ``dpc`` must point at its
+       wait load and the wait must not have completed. After resume it
+       waits again, and it leaves with status 1 when the doorbell lets
+       core 0 arrive (DR-9).
+   * - ``debug_vector_halt``
+     - Hart 0 is halted at random points of mode 3 until three halts land
+       in the loop. At each, ``vl`` is VLMAX and ``vstart`` 0, and the last
+       two slots stored before ``dpc`` hold their values. The run then
+       ends and is compared with the reference.
+   * - ``debug_ndmreset``
+     - ``havereset`` after the block reset and ``ackhavereset``. With
+       ``ndmreset`` set every hart is unavailable, ``haltsum0`` is 0, and
+       ``BOOT_ADDR``, ``FETCH_EN``, ``IRQ_MASK``, ``data0`` and
+       ``sbaddress0`` keep their values and the system bus still works.
+       The two harts with a halt request halt at ``BOOT_ADDR``, the others
+       boot again, and every hart reports ``havereset`` (DR-7).
+   * - ``debug_stopped_cluster``
+     - With the last cluster stopped by its Q-channel, its harts are
+       unavailable, bus accesses to its shared memory give ``sberror`` 2
+       while cluster 0 still answers, a resume is dropped and a command
+       gives ``cmderr`` 4. A halt request set meanwhile halts the hart at
+       ``BOOT_ADDR`` when the cluster restarts.
+   * - ``debug_qchannel_halted``
+     - Cluster 0 sleeps in WFI with hart 0 halted. A Q-channel request must
+       be denied, and accepted once the hart is resumed.
+   * - ``counters_software``
+     - Blocks 1 to 4, ``mcountinhibit``, ``mcounteren`` and the upper
+       halves, as above.
+   * - ``counters_vector_stall``
+     - Block 5.
+   * - ``counters_gated``
+     - Core 1's counters over its sleep.
+   * - ``counters_abstract``
+     - The last hart is halted before its first fetch (``dpc`` at
+       ``BOOT_ADDR``) and stepped 52 times beside the reference model.
+       ``dpc`` must match the model after every step, every GPR at the end,
+       and ``minstret`` read through abstract commands must have advanced
+       by exactly 52, as in the model. ``mcycle`` must have advanced by at
+       least 52, an L0 miss must be counted, and a step with every counter
+       inhibited must leave ``minstret`` alone.
+
+All of them run on both builds in ``make test-top``.
