@@ -99,7 +99,6 @@ class Debugger {
   // Run control
   void activate();
   void select(unsigned hart);
-  unsigned selected() const { return hart_; }
   void set_control(uint32_t flags) { write(kDmControl, control_bits() | flags); }
   uint32_t status() { return read(kDmStatus); }
   void request_halt(unsigned hart);
@@ -109,7 +108,6 @@ class Debugger {
   void step(unsigned hart);
   void wait_status(uint32_t bits, const std::string &what, uint64_t limit = kHaltLimit);
   void set_ndmreset(bool on, uint32_t flags = 0);
-  bool ndmreset() const { return ndmreset_; }
 
   // Abstract register access. The *_command forms return cmderr and clear it.
   unsigned read_command(uint32_t regno, uint32_t &value, uint32_t extra = 0);
@@ -136,10 +134,6 @@ class Debugger {
   unsigned hart_ = 0;
   bool ndmreset_ = false;
 };
-
-// Cluster and core of a hart
-inline unsigned hart_cluster(unsigned hart) { return hart / kBuild.cores; }
-inline unsigned hart_core(unsigned hart) { return hart % kBuild.cores; }
 
 }  // namespace fmh
 

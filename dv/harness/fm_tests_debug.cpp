@@ -349,7 +349,7 @@ std::string test_debug_step(Sim &sim, const Options &options) {
     halt_at(debugger, sim, h, spin);
 
     // Five halfwords in, and a filled output so that the tail shows
-    const uint32_t input = tcdm_base(c) + 0x2000 + 0x100 * hart_core(h);
+    const uint32_t input = tcdm_base(c) + 0x2000 + 0x100 * (h % kBuild.cores);
     const uint32_t output = input + 0x40;
     uint16_t values[6];
     for (unsigned i = 0; i < 6; ++i) values[i] = static_cast<uint16_t>(sim.env.random.word());
