@@ -768,9 +768,13 @@ std::string test_debug_qchannel_halted(Sim &sim, const Options &options) {
   sim.run(5000);
 
   debugger.halt(0);
+  const uint64_t requested = sim.env.cycle;
   sim.qchannel.request(0);
   sim.wait([&] { return sim.qchannel.state(0) != QState::kRequest; }, 20000, "a Q-channel answer");
-  if (sim.qchannel.state(0) != QState::kDenied) throw TestFailure("a request with hart 0 halted was accepted");
+  if (sim.qchannel.state(0) != QState::kDenied) {
+    throw TestFailure(format("a request at cycle %llu with hart 0 halted was accepted at cycle %llu",
+                             static_cast<unsigned long long>(requested), static_cast<unsigned long long>(sim.env.cycle)));
+  }
   sim.qchannel.release(0);
   sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall");
 
