@@ -490,3 +490,96 @@ so a count is neither lost nor doubled across the gated stretch.
        inhibited must leave ``minstret`` alone.
 
 All of them run on both builds in ``make test-top``.
+
+Debug and counter results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test was run alone with the arguments of ``make test-top-small``
+(seed 1). Wall times were taken while the machine ran about 40 jobs on 8
+cores, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - Test
+     - Small
+     - Wall time
+     - Notes
+   * - ``debug_run_control``
+     - pass
+     - 0.7 s
+     -
+   * - ``debug_registers``
+     - pass
+     - 2.9 s
+     - 329 register checks
+   * - ``debug_busy``
+     - fail
+     - 1.2 s
+     - Known issue, see below
+   * - ``debug_step``
+     - pass
+     - 0.4 to 17 s
+     - 12 steps
+   * - ``debug_sba``
+     - pass
+     - 1.4 s
+     - 98 bus accesses
+   * - ``debug_barrier_halt``
+     - pass
+     - 1.4 s
+     -
+   * - ``debug_vector_halt``
+     - pass
+     - 10.4 s
+     - 3 halts inside the loop
+   * - ``debug_ndmreset``
+     - pass
+     - 1.3 s
+     -
+   * - ``debug_stopped_cluster``
+     - pass
+     - 4.3 s
+     -
+   * - ``debug_qchannel_halted``
+     - fail
+     - 3.7 s
+     - Known issue, see below
+   * - ``counters_software``
+     - pass
+     - 17.4 s
+     - 5 L0 misses over 6 lines, 55 vector stall cycles in block 3
+   * - ``counters_vector_stall``
+     - fail
+     - 11.1 s
+     - Known issue, see below
+   * - ``counters_gated``
+     - fail
+     - 9.4 s
+     - Known issue, see below
+   * - ``counters_abstract``
+     - pass
+     - 1.9 s
+     - 52 steps beside the reference
+
+The tests that passed on seed 1 were also run on seeds 2 and 3 of the small
+build and passed there too, except ``debug_busy`` and
+``counters_vector_stall``, which did not exist yet at that point.
+
+Known issues of the debug and counter tests:
+
+* ``debug_qchannel_halted`` fails. Cluster 0 accepts the request 7 cycles
+  after QREQn falls although hart 0 is halted. The deny for a halted hart
+  is not yet wired into the cluster.
+* ``counters_vector_stall`` fails. ``mhpmcounter7`` stays at 0 over block 5
+  (117 cycles), because the vector unit's stall event is not yet
+  connected in the cluster. The scalar loads held by a vector range in
+  block 3 are counted.
+* ``counters_gated`` fails. Core 1 counts 16,403 cycles over a sleep during
+  which core 0 counts 12,006, so the core clock runs on while a wait load
+  is pending. Clock gates are still being wired into the clusters.
+* ``debug_busy`` fails. Every abstract command completes before the next
+  DMI access reaches the debug module (a DMI access takes three cycles),
+  so the busy rules of ``cmderr`` 1 cannot be reached from the APB at the
+  top level. The debug module's own testbench checks them with a slow hart.
