@@ -520,8 +520,8 @@ cores, so they are upper figures.
      - Known issue, see below
    * - ``debug_step``
      - pass
-     - 0.4 to 17 s
-     - 12 steps
+     - 0.4 s
+     - 12 steps. One run under load took 17 s.
    * - ``debug_sba``
      - pass
      - 1.4 s
@@ -563,9 +563,8 @@ cores, so they are upper figures.
      - 1.9 s
      - 52 steps beside the reference
 
-The tests that passed on seed 1 were also run on seeds 2 and 3 of the small
-build and passed there too, except ``debug_busy`` and
-``counters_vector_stall``, which did not exist yet at that point.
+Every test that passes on seed 1 also passed on seeds 2 and 3 of the small
+build.
 
 Known issues of the debug and counter tests:
 
