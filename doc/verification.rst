@@ -463,7 +463,8 @@ so a count is neither lost nor doubled across the gated stretch.
        ``BOOT_ADDR``, ``FETCH_EN``, ``IRQ_MASK``, ``data0`` and
        ``sbaddress0`` keep their values and the system bus still works.
        The two harts with a halt request halt at ``BOOT_ADDR``, the others
-       boot again, and every hart reports ``havereset`` (DR-7).
+       boot again, and every hart reports ``havereset``. The DR-7 cases
+       (ndmreset in mid-burst and in mid remote access) are not part of it.
    * - ``debug_stopped_cluster``
      - With the last cluster stopped by its Q-channel, its harts are
        unavailable, bus accesses to its shared memory give ``sberror`` 2
