@@ -540,3 +540,273 @@ simulations take seconds. Compiling the unit models at ``-O0`` was tried on
 
 The reworked ``make ci`` has not yet been timed on two cores, so the limit
 of 30 minutes on a two-core machine is not yet shown to be met.
+
+Debug and counter tests
+-----------------------
+
+The debug tests drive the debug module the way an external debugger would,
+through the ``DMI[n]`` window of the host registers. The harness class
+``Debugger`` (``dv/harness/fm_debugger.h``) selects a hart with
+``hartsello``, halts and resumes it, steps it with ``dcsr.step``, runs
+abstract register commands through ``command`` and ``data0``, and reads and
+writes memory through ``sbcs``, ``sbaddress0`` and ``sbdata0``. Every wait
+on the debug module is bounded (4000 cycles for a halt or a bus access, 2000
+for a command), so a hart that never halts is a failure and not a hang.
+
+The cores run ``dv/tests/cases/top/debug_target.S``. The harness picks its
+behaviour by writing ``debug_mode`` in DRAM before boot:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Mode
+     - Behaviour
+   * - 0
+     - Every hart sets ``mscratch``, ``mepc``, ``mcause``, ``mtvec`` and
+       ``vl``/``vtype`` (5, e16, m2), writes ``(0xA500_0000 | hart << 8) + i``
+       into every ``xi`` and spins on one jump (``debug_spin``). A step
+       sequence at ``debug_step_code`` holds an ``addi``, ``vle16.v``,
+       ``vadd.vv``, ``vse16.v`` and an illegal instruction.
+   * - 1
+     - The cores of cluster 0 meet at barrier 0. Core 0 arrives only after
+       a host doorbell, so the others sleep in their wait loads until then.
+   * - 2
+     - Every hart sleeps in WFI.
+   * - 3
+     - Hart 0 adds 3 twice per iteration into an LMUL 8 group and stores
+       each partial sum to its own slot in shared memory, 24 times. Slot i
+       must hold 6 (i + 1) in every element.
+
+Because the values are planted by the program, an abstract read has one
+right answer without the reference model. Where the program's behaviour
+does not depend on the debugger (mode 3 and the counter program), the
+reference model runs it too and the end state and exit code are compared.
+
+The counters program ``dv/tests/cases/top/counters.S`` runs on cores 0 and
+1 of cluster 0. Core 0 takes a snapshot of ``minstret``, ``mcycle`` and
+``mhpmcounter3`` to ``mhpmcounter8`` around five straight blocks of 32-bit
+instructions. Since a block has no branch, its ``minstret`` difference is
+the distance between its two labels divided by four, and the reference
+model must give the same number. The event counts are checked against
+bounds worked out from each block:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 35 45
+
+   * - Block
+     - Contents
+     - Bounds
+   * - 1
+     - 8 ``vadd.vv`` at LMUL 1 and 24 ALU instructions, no data access
+     - Vector instructions 8, sleep requests 0, data-port stalls 0. The
+       block spans L cache lines (6 in both builds) that no core has
+       fetched, so L0 misses are L - 1 to L + 1 (the first line can be
+       fetched before the first counter read, the line after the block
+       before the last one), and shared-cache misses are L - 1 to the L0
+       count.
+   * - 2
+     - 3 wait loads, each on a software event the core sends itself
+     - Sleep requests 3, vector instructions 0
+   * - 3
+     - 4 pairs of ``vse32.v`` and a ``lw`` of the same word
+     - Vector instructions 4, vector stall cycles at least 4, since each
+       load waits for the store before it
+   * - 4
+     - The same kinds of work with ``mcountinhibit`` at ``0x1FD``
+     - Every difference 0
+   * - 5
+     - 8 ``vadd.vv`` at LMUL 8, back to back
+     - Vector instructions 8, vector stall cycles at least
+       (8 - 4 - 1) x 16 - 8 = 40, because each instruction holds the lanes
+       for 16 cycles and the issue queue has four entries
+
+The program also reads the upper halves of the event counters (zero), and
+reads seven counters in user mode twice. With ``mcounteren`` clear every
+read traps (8 traps with the ``ecall`` back), with ``mcounteren`` at
+``0x1FD`` none does (1 trap). Meanwhile core 1 sleeps in a wait load while
+core 0 counts its own cycles over a 3000-iteration delay loop and then
+wakes it. Core 1's ``mcycle`` over the sleep must stay below a quarter of
+core 0's count, and its ``minstret`` must match the label distance exactly,
+so a count is neither lost nor doubled across the gated stretch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it checks
+   * - ``debug_run_control``
+     - ``dmstatus`` version and authentication, ``hartinfo``,
+       ``abstractcs``, the ``hartsello`` width (5 bits large, 3 small) and
+       a nonexistent hart. Every hart is halted alone (``haltsum0``,
+       ``dcsr.cause`` 3) and resumed (``resumeack``, running), a running
+       hart's resume is acknowledged, and every cluster is halted and
+       resumed as a whole.
+   * - ``debug_registers``
+     - Every GPR of every hart and ``mhartid``, ``mscratch``, ``mepc``,
+       ``mcause``, ``mtvec``, ``dpc``, ``dcsr``, ``mstatus``, ``vl``,
+       ``vtype``, ``vstart``, ``vlenb``, ``mcycle`` and ``minstret`` (which
+       must not move while halted). Writes of every GPR, ``x0``,
+       ``mscratch`` and ``mepc`` on one hart per cluster. ``cmderr`` 2 for
+       a 64-bit access, ``aarpostincrement`` and a quick access, 3 for a
+       missing CSR and a write of ``mhartid``, 4 for a running and a
+       nonexistent hart, a command ignored while ``cmderr`` is set, and a
+       command without transfer.
+   * - ``debug_busy``
+     - A command followed back to back by a second command, a ``data0``
+       read and a ``data0`` write, on every hart. At least one must find
+       the command busy and set ``cmderr`` 1.
+   * - ``debug_step``
+     - One hart per cluster steps through ``debug_step_code``. ``dpc``
+       moves by one instruction with cause 4, the stepped ``vse16.v`` is in
+       memory (read over the system bus) when the hart has halted again,
+       with the tail element untouched, and the step over the illegal
+       instruction halts at the handler with ``mcause`` 2 and ``mepc`` at
+       the instruction.
+   * - ``debug_sba``
+     - ``sbcs`` reset value. Single reads and writes at both ends of every
+       cluster's shared memory and L2, and in DRAM (checked against the
+       DRAM model), and bursts of 8 with autoincrement and
+       ``sbreadondata``. ``sberror`` 4 for every other size, 3 for a
+       misaligned address, 2 for unmapped addresses, a missing cluster and
+       an SLVERR range (``sbaddress0`` stays), no access while ``sberror``
+       is set, and ``sbbusyerror`` for an address written during a slow
+       DRAM read.
+   * - ``debug_barrier_halt``
+     - A core waiting at a barrier is halted. ``dpc`` must point at its
+       wait load and the wait must not have completed. After resume it
+       waits again, and it leaves with status 1 when the doorbell lets
+       core 0 arrive (DR-9).
+   * - ``debug_vector_halt``
+     - Hart 0 is halted at random points of mode 3 until three halts land
+       in the loop. At each, ``vl`` is VLMAX and ``vstart`` 0, and the last
+       two slots stored before ``dpc`` hold their values. The run then
+       ends and is compared with the reference.
+   * - ``debug_ndmreset``
+     - ``havereset`` after the block reset and ``ackhavereset``. With
+       ``ndmreset`` set every hart is unavailable, ``haltsum0`` is 0, and
+       ``BOOT_ADDR``, ``FETCH_EN``, ``IRQ_MASK``, ``data0`` and
+       ``sbaddress0`` keep their values and the system bus still works.
+       The two harts with a halt request halt at ``BOOT_ADDR``, the others
+       boot again, and every hart reports ``havereset``. The DR-7 cases
+       (ndmreset in mid-burst and in mid remote access) are not part of it.
+   * - ``debug_stopped_cluster``
+     - With the last cluster stopped by its Q-channel, its harts are
+       unavailable, bus accesses to its shared memory give ``sberror`` 2
+       while cluster 0 still answers, a resume is dropped and a command
+       gives ``cmderr`` 4. A halt request set meanwhile halts the hart at
+       ``BOOT_ADDR`` when the cluster restarts.
+   * - ``debug_qchannel_halted``
+     - Cluster 0 sleeps in WFI with hart 0 halted. A Q-channel request must
+       be denied, and accepted once the hart is resumed.
+   * - ``counters_software``
+     - Blocks 1 to 4, ``mcountinhibit``, ``mcounteren`` and the upper
+       halves, as above.
+   * - ``counters_vector_stall``
+     - Block 5.
+   * - ``counters_gated``
+     - Core 1's counters over its sleep.
+   * - ``counters_abstract``
+     - The last hart is halted before its first fetch (``dpc`` at
+       ``BOOT_ADDR``) and stepped 52 times beside the reference model.
+       ``dpc`` must match the model after every step, every GPR at the end,
+       and ``minstret`` read through abstract commands must have advanced
+       by exactly 52, as in the model. ``mcycle`` must have advanced by at
+       least 52, an L0 miss must be counted, and a step with every counter
+       inhibited must leave ``minstret`` alone.
+
+All of them run on both builds in ``make test-top``.
+
+Debug and counter results
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each test was run alone with the arguments of ``make test-top-small``
+(seed 1). Wall times were taken while the machine ran about 40 jobs on 8
+cores, so they are upper figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - Test
+     - Small
+     - Wall time
+     - Notes
+   * - ``debug_run_control``
+     - pass
+     - 0.7 s
+     -
+   * - ``debug_registers``
+     - pass
+     - 2.9 s
+     - 329 register checks
+   * - ``debug_busy``
+     - fail
+     - 1.2 s
+     - Known issue, see below
+   * - ``debug_step``
+     - pass
+     - 0.4 s
+     - 12 steps. One run under load took 17 s.
+   * - ``debug_sba``
+     - pass
+     - 1.4 s
+     - 98 bus accesses
+   * - ``debug_barrier_halt``
+     - pass
+     - 1.4 s
+     -
+   * - ``debug_vector_halt``
+     - pass
+     - 10.4 s
+     - 3 halts inside the loop
+   * - ``debug_ndmreset``
+     - pass
+     - 1.3 s
+     -
+   * - ``debug_stopped_cluster``
+     - pass
+     - 4.3 s
+     -
+   * - ``debug_qchannel_halted``
+     - fail
+     - 3.7 s
+     - Known issue, see below
+   * - ``counters_software``
+     - pass
+     - 17.4 s
+     - 5 L0 misses over 6 lines, 55 vector stall cycles in block 3
+   * - ``counters_vector_stall``
+     - fail
+     - 11.1 s
+     - Known issue, see below
+   * - ``counters_gated``
+     - fail
+     - 9.4 s
+     - Known issue, see below
+   * - ``counters_abstract``
+     - pass
+     - 1.9 s
+     - 52 steps beside the reference
+
+Every test that passes on seed 1 also passed on seeds 2 and 3 of the small
+build.
+
+Known issues of the debug and counter tests:
+
+* ``debug_qchannel_halted`` fails. Cluster 0 accepts the request 7 cycles
+  after QREQn falls although hart 0 is halted. The deny for a halted hart
+  is not yet wired into the cluster.
+* ``counters_vector_stall`` fails. ``mhpmcounter7`` stays at 0 over block 5
+  (117 cycles), because the vector unit's stall event is not yet
+  connected in the cluster. The scalar loads held by a vector range in
+  block 3 are counted.
+* ``counters_gated`` fails. Core 1 counts 16,403 cycles over a sleep during
+  which core 0 counts 12,006, so the core clock runs on while a wait load
+  is pending. Clock gates are still being wired into the clusters.
+* ``debug_busy`` fails. Every abstract command completes before the next
+  DMI access reaches the debug module (a DMI access takes three cycles),
+  so the busy rules of ``cmderr`` 1 cannot be reached from the APB at the
+  top level. The debug module's own testbench checks them with a slow hart.
