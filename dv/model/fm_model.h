@@ -58,6 +58,8 @@ typedef struct {
   uint32_t insn_length;
   int rd;
   uint32_t rd_value;
+  // rd_value came wholly or in part from fm_model_set_timed_value
+  uint32_t timed;
   uint32_t vreg_count;
   uint32_t vreg_index[FM_MAX_VREG_WRITES];
   uint32_t vreg_data[FM_MAX_VREG_WRITES][FM_VREG_WORDS];
@@ -94,6 +96,19 @@ uint32_t fm_model_read_xreg(const fm_model_t *model, unsigned hart, unsigned ind
 void fm_model_write_xreg(fm_model_t *model, unsigned hart, unsigned index, uint32_t value);
 uint32_t fm_model_read_pc(const fm_model_t *model, unsigned hart);
 int fm_model_read_csr(fm_model_t *model, unsigned hart, unsigned csr, uint32_t *value);
+
+// Lockstep with a design. A held hart takes no interrupt, so a pending one
+// cancels no wait load either, until the harness releases it where the
+// design took the interrupt.
+void fm_model_hold_interrupts(fm_model_t *model, unsigned hart, int hold);
+
+// The value the design wrote to the destination of the instruction that the
+// next step of this hart executes. That step uses it only for reads whose
+// value the specification leaves to timing: mcycle, cycle and the event
+// counters, mip, the DMA, doorbell and bus-error bits of EVT_STATUS and
+// EVT_WAIT, DMA STATUS and PUSH, a DESC_STATUS that the design still reads
+// as pending, DOORBELL, ACTIVITY and MISSES.
+void fm_model_set_timed_value(fm_model_t *model, unsigned hart, uint32_t value);
 
 // Interrupt lines, as mip bit numbers (3 software, 7 timer, 11 external, 16 and up local)
 void fm_model_set_interrupt(fm_model_t *model, unsigned hart, unsigned bit, int level);

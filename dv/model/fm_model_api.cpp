@@ -107,6 +107,14 @@ int fm_model_read_csr(fm_model_t *model, unsigned hart, unsigned csr, uint32_t *
   return model->system.harts.at(hart)->csr_read(csr, *value) ? 0 : -1;
 }
 
+void fm_model_hold_interrupts(fm_model_t *model, unsigned hart, int hold) {
+  if (hart < model->system.harts.size()) model->system.harts[hart]->hold_interrupts = hold != 0;
+}
+
+void fm_model_set_timed_value(fm_model_t *model, unsigned hart, uint32_t value) {
+  if (hart < model->system.harts.size()) model->system.harts[hart]->set_timed_value(value);
+}
+
 void fm_model_set_interrupt(fm_model_t *model, unsigned hart, unsigned bit, int level) {
   if (hart < model->system.harts.size()) model->system.harts[hart]->set_interrupt(bit, level != 0);
 }

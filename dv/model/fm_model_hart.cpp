@@ -292,7 +292,14 @@ uint32_t Hart::mip() const {
   return value;
 }
 
+uint32_t Hart::timed(uint32_t model_value, uint32_t bits) {
+  if (!timed_value_valid_ || bits == 0) return model_value;
+  timed_used_ = true;
+  return (model_value & ~bits) | (timed_value_ & bits);
+}
+
 int Hart::pending_interrupt() const {
+  if (hold_interrupts) return -1;
   const uint32_t pending = mip() & mie_;
   if (pending == 0) return -1;
   if (priv_ == kPrivM && !(mstatus_ & kMstatusMie)) return -1;
@@ -320,6 +327,14 @@ void Hart::write_x(unsigned rd, uint32_t value, fm_commit_t &commit) {
 void Hart::mark_vector_dirty() { mstatus_ |= kMstatusVs; }
 
 fm_step_status_t Hart::step(fm_commit_t &commit) {
+  const fm_step_status_t status = step_once(commit);
+  commit.timed = timed_used_ ? 1 : 0;
+  timed_used_ = false;
+  timed_value_valid_ = false;
+  return status;
+}
+
+fm_step_status_t Hart::step_once(fm_commit_t &commit) {
   std::memset(&commit, 0, offsetof(fm_commit_t, stores));
   commit.rd = -1;
   commit.hart = id_;
@@ -698,7 +713,14 @@ void Hart::execute_system(uint32_t insn, fm_commit_t &commit) {
     if (op == 3) value = old & ~operand;
     if (!csr_write(csr, value)) throw illegal;
   }
-  write_x(rd, old, commit);
+  write_x(rd, timed_csr(csr) ? timed(old, ~0u) : old, commit);
+}
+
+// Counters other than minstret, and mip, whose value depends on timing
+bool Hart::timed_csr(unsigned csr) {
+  if (csr == kMcycle || csr == kMcycleh || csr == kCycle || csr == kCycleh || csr == kMip) return true;
+  return (csr >= 0xB03 && csr <= 0xB1F) || (csr >= 0xB83 && csr <= 0xB9F) || (csr >= 0xC03 && csr <= 0xC1F) ||
+         (csr >= 0xC83 && csr <= 0xC9F);
 }
 
 void Hart::execute_amo(uint32_t insn, fm_commit_t &commit) {

@@ -161,7 +161,10 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
 
   if (offset >= kEbpBase && offset < kEbpBase + kWindowSize) {
     const uint32_t reg = offset - kEbpBase;
-    if (reg >= kActivity && reg < kActivity + 4 * kActivityCounters) return true;
+    if (reg >= kActivity && reg < kActivity + 4 * kActivityCounters) {
+      value = hart.timed(0, ~0u);
+      return true;
+    }
     if (reg >= kBarrierMask && reg < kBarrierMask + 4 * kBarriers) {
       value = unit.barrier_mask[(reg - kBarrierMask) / 4];
       return true;
@@ -178,20 +181,20 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
         value = unit.event_mask[core];
         return true;
       case kEventStatus:
-        value = unit.event_status[core];
+        value = hart.timed(unit.event_status[core], kTimedEvents);
         return true;
       case kEventIrqMask:
         value = unit.event_irq_mask[core];
         return true;
       case kEventWait:
-        value = unit.event_status[core] & unit.event_mask[core];
+        value = hart.timed(unit.event_status[core] & unit.event_mask[core], unit.event_mask[core] & kTimedEvents);
         if (value == 0) throw Stall{};
         return true;
       case kSoftwareEvent:
       case kHostIrq:
         return true;
       case kDoorbell:
-        value = unit.doorbell;
+        value = hart.timed(unit.doorbell, ~0u);
         return true;
       default:
         return false;
@@ -203,6 +206,7 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
     const DmaDescriptor &staged = unit.staging[core];
     if (reg >= kDmaDescriptorStatus && reg < kDmaDescriptorStatus + 4 * kDmaQueueDepth) {
       value = unit.descriptor_status[(reg - kDmaDescriptorStatus) / 4];
+      if (hart.timed_value_is(kDmaPending)) value = hart.timed(value, ~0u);
       return true;
     }
     switch (reg) {
@@ -234,11 +238,11 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
         value = staged.count2;
         return true;
       case kDmaPush:
-        value = dma_push(hart.cluster(), core);
+        value = hart.timed(dma_push(hart.cluster(), core), ~0u);
         return true;
       case kDmaStatusReg: {
         const uint32_t queued = static_cast<uint32_t>(unit.queue.size());
-        value = queued | (queued > 0 ? 1u << 8 : 0u);
+        value = hart.timed(queued | (queued > 0 ? 1u << 8 : 0u), ~0u);
         return true;
       }
       case kDmaAbort:
@@ -251,7 +255,10 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
   if (offset >= kIcacheBase && offset < kIcacheBase + kWindowSize) {
     const uint32_t reg = offset - kIcacheBase;
     if (reg == kIcacheFlush) return true;
-    if (reg == kIcacheMisses) return true;
+    if (reg == kIcacheMisses) {
+      value = hart.timed(0, ~0u);
+      return true;
+    }
     return false;
   }
   return false;

@@ -76,16 +76,27 @@ class Hart {
     if ((index & 31) != 0) x_[index & 31] = value;
   }
   bool fetch_enable = false;
+  bool hold_interrupts = false;
+
+  // A value from the design for the next step, and the reads that take it
+  void set_timed_value(uint32_t value) {
+    timed_value_ = value;
+    timed_value_valid_ = true;
+  }
+  bool timed_value_is(uint32_t value) const { return timed_value_valid_ && timed_value_ == value; }
+  uint32_t timed(uint32_t model_value, uint32_t bits);
 
  private:
   friend class VectorUnit;
 
   // Scalar execution
+  fm_step_status_t step_once(fm_commit_t &commit);
   uint32_t fetch(uint32_t &length);
   void execute(uint32_t insn, uint32_t length, fm_commit_t &commit);
   void execute_compressed(uint32_t insn, fm_commit_t &commit);
   void execute_system(uint32_t insn, fm_commit_t &commit);
   void execute_amo(uint32_t insn, fm_commit_t &commit);
+  static bool timed_csr(unsigned csr);
   void write_x(unsigned rd, uint32_t value, fm_commit_t &commit);
 
   // Traps
@@ -133,6 +144,10 @@ class Hart {
   std::array<uint8_t, 4> pmpcfg_{};
   std::array<uint32_t, 4> pmpaddr_{};
 
+  bool timed_value_valid_ = false;
+  uint32_t timed_value_ = 0;
+  bool timed_used_ = false;
+
   // LR/SC reservation, one word per hart
   bool reservation_valid_ = false;
   uint32_t reservation_address_ = 0;
@@ -179,6 +194,7 @@ constexpr unsigned kEventDma = 8;
 constexpr unsigned kEventDoorbell = 9;
 constexpr unsigned kEventSoftware = 10;
 constexpr unsigned kEventBusError = 11;
+constexpr uint32_t kTimedEvents = 1u << kEventDma | 1u << kEventDoorbell | 1u << kEventBusError;
 
 // Per-cluster peripherals: event and barrier unit, DMA, host-facing state
 struct Cluster {
