@@ -2,8 +2,9 @@
 
 TOP_BUILD := $(BUILD)/harness
 TOP_SEED ?= 1
-# 1 once fm_core and fm_vector carry the commit and store trace ports
-TOP_TRACE ?= 0
+# Lockstep comparison of every commit and store. 0 builds without the trace
+# monitors, and the tests then compare end states.
+TOP_TRACE ?= 1
 TOP_WAVES ?= 0
 
 TOP_RANDOM_SEEDS_large := 1 2 3 4
@@ -13,8 +14,8 @@ TOP_ERROR_SEEDS_small := 1
 
 # Each test group of the harness lists its cases here, one block per file of dv/harness
 TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
-TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
-TOP_TESTS_KERNELS_LARGE := softmax_target
+TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant gemm
+TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
 TOP_TESTS_MESH :=
 TOP_TESTS_DEBUG :=
@@ -32,7 +33,7 @@ TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
 TOP_TESTS := test-top
 TEST_TARGETS += $(TOP_TESTS)
 
-TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
+TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel gemm))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))

@@ -3,11 +3,6 @@
 
 #include <cstring>
 
-// Keeps the reference from taking a pending interrupt until the harness lets
-// it, so that interrupts are taken where the RTL takes them. Linked where the
-// model has it.
-extern "C" void fm_model_hold_interrupts(fm_model_t *model, unsigned hart, int hold) __attribute__((weak));
-
 namespace fmh {
 
 namespace {
@@ -77,7 +72,6 @@ bool Reference::add_error_range(uint32_t base, uint32_t size) {
 
 void Reference::enable_lockstep() {
   lockstep_ = true;
-  if (!fm_model_hold_interrupts) return;
   for (unsigned hart = 0; hart < pending_.size(); ++hart) fm_model_hold_interrupts(model_, hart, 1);
 }
 
@@ -105,6 +99,7 @@ bool Reference::run(uint64_t max_steps, uint32_t &exit_code, std::string &reason
 // Lockstep
 
 void Reference::commit(const CommitRecord &record) {
+  if (!lockstep_) return;
   ++traced_commits_;
   if (record.hart >= pending_.size()) {
     env_.error(format("commit trace from hart %u, which the build does not have", record.hart));
@@ -114,6 +109,7 @@ void Reference::commit(const CommitRecord &record) {
 }
 
 void Reference::store(const StoreRecord &record) {
+  if (!lockstep_) return;
   if (record.hart >= bytes_.size()) {
     env_.error(format("store trace from hart %u, which the build does not have", record.hart));
     return;
@@ -178,10 +174,12 @@ void Reference::check() {
   for (unsigned hart = 0; hart < pending_.size(); ++hart) {
     auto &queue = pending_[hart];
     while (!queue.empty()) {
-      const bool release = queue.front().interrupt && fm_model_hold_interrupts;
-      if (release) fm_model_hold_interrupts(model_, hart, 0);
+      // Interrupts are taken, and timing-dependent reads answered, as the RTL did
+      const CommitRecord &rtl = queue.front();
+      if (rtl.interrupt) fm_model_hold_interrupts(model_, hart, 0);
+      if (!rtl.trap && rtl.rd_we && rtl.rd != 0) fm_model_set_timed_value(model_, hart, rtl.rd_value);
       const fm_step_status_t status = fm_model_step(model_, hart, &model);
-      if (release) fm_model_hold_interrupts(model_, hart, 1);
+      if (rtl.interrupt) fm_model_hold_interrupts(model_, hart, 1);
       if (status == FM_STEP_STALLED) {
         if (!stalled_since_[hart]) stalled_since_[hart] = env_.cycle;
         if (env_.cycle - stalled_since_[hart] > kStallLimit) {
@@ -197,8 +195,9 @@ void Reference::check() {
         queue.clear();
         break;
       }
-      compare(queue.front(), model);
+      compare(rtl, model);
       ++commits_checked_;
+      if (model.timed) ++timed_values_;
       if (!is_amo(model.insn)) {
         for (uint32_t i = 0; i < model.store_count; ++i) {
           const fm_store_t &store = model.stores[i];

@@ -70,6 +70,8 @@ class Reference {
   uint64_t commits_checked() const { return commits_checked_; }
   uint64_t stores_checked() const { return stores_checked_; }
   uint64_t traced_commits() const { return traced_commits_; }
+  // Register values the reference took from the RTL because they depend on timing
+  uint64_t timed_values() const { return timed_values_; }
 
  private:
   struct Byte {
@@ -90,6 +92,7 @@ class Reference {
   uint64_t commits_checked_ = 0;
   uint64_t stores_checked_ = 0;
   uint64_t traced_commits_ = 0;
+  uint64_t timed_values_ = 0;
   uint64_t last_age_check_ = 0;
 };
 

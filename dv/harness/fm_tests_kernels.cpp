@@ -1,4 +1,4 @@
-// Top-level kernels: softmax
+// Top-level kernels: softmax and GEMM
 #include "fm_test_util.h"
 
 #include <algorithm>
@@ -11,6 +11,7 @@ namespace {
 constexpr double kSoftmaxBound = 1.0 / 128;
 constexpr unsigned kSoftmaxTarget = 256;
 constexpr unsigned kRow = 256;
+constexpr unsigned kSoftmaxRows = 2;
 
 // Softmax
 
@@ -37,17 +38,40 @@ std::vector<int16_t> make_row(RowKind kind, Random &random) {
   return row;
 }
 
+// Worst error of one output row against the float64 softmax of its input
+double softmax_error(const std::vector<int16_t> &row, const uint16_t *output, unsigned &worst_index, double &exact_at) {
+  const double top = *std::max_element(row.begin(), row.end()) / 256.0;
+  double sum = 0.0;
+  for (int16_t x : row) sum += std::exp(x / 256.0 - top);
+  double worst = 0.0;
+  worst_index = 0;
+  exact_at = 0.0;
+  for (unsigned i = 0; i < kRow; ++i) {
+    const double exact = std::exp(row[i] / 256.0 - top) / sum;
+    const double error = std::fabs(output[i] / 32768.0 - exact);
+    if (error >= worst) {
+      worst = error;
+      worst_index = i;
+      exact_at = exact;
+    }
+  }
+  return worst;
+}
+
 std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
   sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 400000;
+  sim.budget = 600000;
   sim.reset();
   ProgramRun run(sim, program_path(options, "top/softmax"));
-  const std::vector<int16_t> row = make_row(kind, sim.env.random);
-  run.preload(run.program.symbol("softmax_input"), row.data(), row.size() * 2);
+  std::vector<std::vector<int16_t>> rows;
+  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+    rows.push_back(make_row(kind, sim.env.random));
+    run.preload(run.program.symbol("softmax_input") + r * kRow * 2, rows.back().data(), kRow * 2);
+  }
   sim.irq.allowed = 1;
   run.boot(1, 1);
 
-  const uint32_t code = run.finish(300000);
+  const uint32_t code = run.finish(500000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));
   run.compare("softmax_output", "softmax_output_end");
 
@@ -60,37 +84,106 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
   if (sim.apb_read(apb_irq_status(0)) != 0) throw TestFailure("IRQ_STATUS of cluster 0 did not clear");
 
   // float64 reference
-  std::vector<uint16_t> output(kRow);
-  sim.dram.read(run.program.symbol("softmax_output"), output.data(), kRow * 2);
-  const double top = *std::max_element(row.begin(), row.end()) / 256.0;
-  double sum = 0.0;
-  for (int16_t x : row) sum += std::exp(x / 256.0 - top);
   double worst = 0.0;
-  unsigned worst_index = 0;
-  for (unsigned i = 0; i < kRow; ++i) {
-    const double exact = std::exp(row[i] / 256.0 - top) / sum;
-    const double error = std::fabs(output[i] / 32768.0 - exact);
-    if (error > worst) {
-      worst = error;
-      worst_index = i;
+  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+    std::vector<uint16_t> output(kRow);
+    sim.dram.read(run.program.symbol("softmax_output") + r * kRow * 2, output.data(), kRow * 2);
+    unsigned index = 0;
+    double exact = 0.0;
+    const double error = softmax_error(rows[r], output.data(), index, exact);
+    if (error > kSoftmaxBound) {
+      throw TestFailure(format("row %u probability %u is %.6f, float64 gives %.6f, off by %.2e", r, index,
+                               output[index] / 32768.0, exact, error));
     }
-  }
-  if (worst > kSoftmaxBound) {
-    throw TestFailure(format("probability %u is %.6f, float64 gives %.6f, off by %.2e", worst_index,
-                             output[worst_index] / 32768.0,
-                             std::exp(row[worst_index] / 256.0 - top) / sum, worst));
+    worst = std::max(worst, error);
   }
 
-  uint32_t cycles[2];
+  // The figure is the warm row, the cold one is reported beside it
+  uint32_t cycles[2 * kSoftmaxRows];
   sim.dram.read(run.program.symbol("softmax_cycles"), cycles, sizeof(cycles));
-  const uint32_t elapsed = cycles[1] - cycles[0];
-  if (target && elapsed > kSoftmaxTarget) {
-    throw TestFailure(format("softmax took %u cycles from first load to last store, target %u", elapsed,
-                             kSoftmaxTarget));
+  const uint32_t cold = cycles[1] - cycles[0];
+  const uint32_t warm = cycles[3] - cycles[2];
+  if (target && warm > kSoftmaxTarget) {
+    throw TestFailure(format("the warm row took %u cycles from first load to last store, target %u (cold row %u)",
+                             warm, kSoftmaxTarget, cold));
   }
-  return format("cycles=%u worst=%.2e compare=%s", elapsed, worst, run.mode().c_str());
+  return format("cycles=%u cold=%u worst=%.2e compare=%s", warm, cold, worst, run.mode().c_str());
 }
 
+// GEMM
+
+constexpr unsigned kDim = 64;
+constexpr double kGemmTarget = 0.75;
+constexpr uint32_t kRequantShift = 16;
+
+int8_t requantize(int32_t accumulator, int32_t scale, uint32_t shift) {
+  const int64_t product = static_cast<int64_t>(accumulator) * scale;
+  const int64_t rounded = (product + (shift ? int64_t{1} << (shift - 1) : 0)) >> shift;
+  return static_cast<int8_t>(std::min<int64_t>(127, std::max<int64_t>(-128, rounded)));
+}
+
+std::string test_gemm(Sim &sim, const Options &options, bool target) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/gemm"));
+
+  // A row-major, B packed four k to a word so that a row of words is unit stride
+  std::vector<int8_t> a(kDim * kDim);
+  std::vector<int8_t> b(kDim * kDim);
+  for (int8_t &value : a) value = static_cast<int8_t>(sim.env.random.word());
+  for (int8_t &value : b) value = static_cast<int8_t>(sim.env.random.word());
+  std::vector<uint8_t> b_packed(kDim * kDim);
+  for (unsigned k = 0; k < kDim; ++k) {
+    for (unsigned n = 0; n < kDim; ++n) b_packed[(k / 4) * kDim * 4 + n * 4 + k % 4] = static_cast<uint8_t>(b[k * kDim + n]);
+  }
+  const int32_t scale = static_cast<int32_t>(sim.env.random.range(64, 127));
+  const uint32_t params[2] = {kBuild.cores, static_cast<uint32_t>(scale) | kRequantShift << 16};
+  run.preload(run.program.symbol("gemm_a"), a.data(), a.size());
+  run.preload(run.program.symbol("gemm_b"), b_packed.data(), b_packed.size());
+  run.preload(run.program.symbol("gemm_params"), params, sizeof(params));
+  run.boot(cluster_harts(0));
+
+  const uint32_t code = run.finish(1200000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.compare("gemm_c", "gemm_c_end");
+
+  // Independent product in 64-bit integers, against C as packed by the program
+  std::vector<uint8_t> c_packed(kDim * kDim);
+  sim.dram.read(run.program.symbol("gemm_c"), c_packed.data(), c_packed.size());
+  unsigned saturated = 0;
+  for (unsigned m = 0; m < kDim; ++m) {
+    for (unsigned n = 0; n < kDim; ++n) {
+      int64_t sum = 0;
+      for (unsigned k = 0; k < kDim; ++k) sum += int64_t{a[m * kDim + k]} * b[k * kDim + n];
+      const int8_t expected = requantize(static_cast<int32_t>(sum), scale, kRequantShift);
+      if (expected == 127 || expected == -128) ++saturated;
+      const int8_t seen = static_cast<int8_t>(c_packed[(m / 4) * kDim * 4 + n * 4 + m % 4]);
+      if (seen != expected) {
+        throw TestFailure(format("C[%u][%u] is %d, the integer product gives %d (sum %lld, scale %d)", m, n, seen,
+                                 expected, static_cast<long long>(sum), scale));
+      }
+    }
+  }
+
+  // MACs per cycle per core, over the compute loop of the slowest core and over the whole kernel
+  uint32_t cycles[4 * 4];
+  sim.dram.read(run.program.symbol("gemm_cycles"), cycles, sizeof(cycles));
+  const double macs = static_cast<double>(kDim) * kDim * kDim / kBuild.cores;
+  const double peak = 4.0 * kBuild.lanes;
+  uint32_t compute = 0;
+  for (unsigned core = 0; core < kBuild.cores; ++core) compute = std::max(compute, cycles[4 * core + 2] - cycles[4 * core + 1]);
+  const uint32_t kernel = cycles[3] - cycles[0];
+  const double compute_rate = macs / compute;
+  const double kernel_rate = macs / kernel;
+  const std::string figures =
+      format("compute=%u cycles (%.2f MAC/cycle, %.1f%% of peak) kernel=%u cycles (%.2f MAC/cycle, %.1f%%)", compute,
+             compute_rate, 100.0 * compute_rate / peak, kernel, kernel_rate, 100.0 * kernel_rate / peak);
+  if (target && compute_rate < kGemmTarget * peak) {
+    throw TestFailure(format("below %.0f%% of peak: %s", 100.0 * kGemmTarget, figures.c_str()));
+  }
+  return format("%s saturated=%u compare=%s", figures.c_str(), saturated, run.mode().c_str());
+}
 
 const RegisterTests registered({
     {"softmax_random", false,
@@ -101,6 +194,8 @@ const RegisterTests registered({
      [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kDominant, false); }},
     {"softmax_target", true,
      [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kRandom, true); }},
+    {"gemm", false, [](Sim &sim, const Options &options) { return test_gemm(sim, options, false); }},
+    {"gemm_target", true, [](Sim &sim, const Options &options) { return test_gemm(sim, options, true); }},
 });
 
 }  // namespace

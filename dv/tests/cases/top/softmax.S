@@ -1,6 +1,7 @@
-# Softmax of one 256-element Q7.8 row, end to end on cluster 0
+# Softmax of two 256-element Q7.8 rows, end to end on cluster 0
 #include "fm_test.h"
 
+  .equ ROWS, 2
   .equ ROW_BYTES, 512
   .equ ROW_IN, FM_TCDM_BASE
   .equ ROW_OUT, FM_TCDM_BASE + 0x400
@@ -10,28 +11,40 @@
 main:
   mv s11, ra
 
-  # row to shared memory
+  # rows to shared memory
   la a0, softmax_input
   li a1, ROW_IN
-  li a2, ROW_BYTES
+  li a2, ROWS * ROW_BYTES
   call dma_copy
 
-  li a0, ROW_IN
-  li a1, ROW_OUT
-  la a2, softmax_cycles
+  # The first row runs with cold caches. The second runs the same code warm,
+  # as every later row of a real layer would.
+  li s1, ROW_IN
+  li s2, ROW_OUT
+  la s3, softmax_cycles
+  li s4, ROWS
+1:
+  mv a0, s1
+  mv a1, s2
+  mv a2, s3
   csrr t0, vlenb
   li t1, 32
-  bne t0, t1, 1f
+  bne t0, t1, 2f
   call softmax_row
-  j 2f
-1:
-  call softmax_strips
+  j 3f
 2:
+  call softmax_strips
+3:
+  addi s1, s1, ROW_BYTES
+  addi s2, s2, ROW_BYTES
+  addi s3, s3, 8
+  addi s4, s4, -1
+  bnez s4, 1b
 
   # result back to DRAM
   li a0, ROW_OUT
   la a1, softmax_output
-  li a2, ROW_BYTES
+  li a2, ROWS * ROW_BYTES
   call dma_copy
 
   # tell the host
@@ -140,12 +153,12 @@ softmax_strips:
   .align 6
   .globl softmax_input
 softmax_input:
-  .zero ROW_BYTES
+  .zero ROWS * ROW_BYTES
   .globl softmax_output
 softmax_output:
-  .zero ROW_BYTES
+  .zero ROWS * ROW_BYTES
   .globl softmax_output_end
 softmax_output_end:
   .globl softmax_cycles
 softmax_cycles:
-  .zero 8
+  .zero 8 * ROWS

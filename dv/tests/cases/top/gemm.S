@@ -1,0 +1,319 @@
+# 64x64x64 INT8 GEMM on every core of cluster 0, from shared memory
+#include "fm_test.h"
+
+  .equ DIM, 64
+  # A rows are padded to 17 words so that the eight rows of a block fall on
+  # different banks
+  .equ A_PITCH, 68
+  .equ A_TCDM, FM_TCDM_BASE
+  .equ B_TCDM, FM_TCDM_BASE + 0x1400
+  .equ C_TCDM, FM_TCDM_BASE + 0x2400
+  .equ GROUP_BYTES, 256
+  .equ MATRIX_BYTES, DIM * DIM
+  .equ BLOCK_ROWS, 8
+
+# Low bytes of four SEW-32 vectors into one, first argument lowest
+.macro pack_rows first, second, third, fourth
+  vand.vx \first, \first, s11
+  vand.vx \second, \second, s11
+  vsll.vi \second, \second, 8
+  vand.vx \third, \third, s11
+  vsll.vi \third, \third, 16
+  vsll.vi \fourth, \fourth, 24
+  vor.vv \first, \first, \second
+  vor.vv \first, \first, \third
+  vor.vv \first, \first, \fourth
+.endm
+
+# mcycle into word \slot of this core's record in gemm_cycles. Uses t0 to t2.
+.macro record_cycles slot
+  csrr t2, mcycle
+  li t0, FM_EBP_CORE_ID
+  lw t0, 0(t0)
+  slli t0, t0, 4
+  la t1, gemm_cycles
+  add t0, t0, t1
+  sw t2, 4 * \slot(t0)
+.endm
+
+  .text
+  .globl main
+main:
+  li t0, FM_EBP_CLUSTER_ID
+  lw t1, 0(t0)
+  bnez t1, park
+  li t0, FM_EBP_CORE_ID
+  lw s1, 0(t0)
+  la t0, gemm_params
+  lw s0, 0(t0)
+  lw s10, 4(t0)
+  bgeu s1, s0, park
+
+  record_cycles 0
+  bnez s1, follower
+
+  # operands in, then release the other cores
+  li t1, 1
+  sll t1, t1, s0
+  addi t1, t1, -1
+  li t0, FM_EBP_BAR_MASK(0)
+  sw t1, 0(t0)
+  la a0, gemm_a
+  li a1, A_TCDM
+  li a2, DIM
+  li a3, DIM
+  li a4, DIM
+  li a5, A_PITCH
+  call dma_push
+  la a0, gemm_b
+  li a1, B_TCDM
+  li a2, MATRIX_BYTES
+  li a3, 1
+  li a4, 0
+  li a5, 0
+  call dma_push
+  call dma_wait
+  li t1, 1
+  sll t1, t1, s0
+  addi t1, t1, -2
+  li t0, FM_EBP_SW_EVENT
+  sw t1, 0(t0)
+  j compute
+
+follower:
+  li a0, FM_EVT_SOFTWARE
+  call wait_event
+
+compute:
+  # rows of this core, and the first block's A and C addresses
+  li t0, DIM
+  divu t0, t0, s0
+  mul t1, t0, s1
+  srli tp, t0, 3
+  li t2, A_PITCH
+  mul s0, t1, t2
+  li t2, A_TCDM
+  add s0, s0, t2
+  slli t1, t1, 6
+  li t2, C_TCDM
+  add s1, t1, t2
+  li s11, 0xFF
+  vsetvli t5, zero, e32, m2, ta, ma
+  slli t5, t5, 2
+
+  record_cycles 1
+
+row_block:
+  li t4, 0
+
+column_block:
+  vmv.v.i v0, 0
+  vmv.v.i v2, 0
+  vmv.v.i v4, 0
+  vmv.v.i v6, 0
+  vmv.v.i v8, 0
+  vmv.v.i v10, 0
+  vmv.v.i v12, 0
+  vmv.v.i v14, 0
+  li t2, B_TCDM
+  add t2, t2, t4
+  addi t3, t2, GROUP_BYTES
+  mv t0, s0
+  addi t1, s0, DIM
+  vle32.v v16, (t2)
+  lw a0, 0*A_PITCH(t0)
+  lw a1, 1*A_PITCH(t0)
+  lw a2, 2*A_PITCH(t0)
+  lw a3, 3*A_PITCH(t0)
+  lw a4, 4*A_PITCH(t0)
+  lw a5, 5*A_PITCH(t0)
+  lw a6, 6*A_PITCH(t0)
+  lw a7, 7*A_PITCH(t0)
+
+  # Two groups of four k per pass. Even groups multiply B in v16 by A in
+  # a0 to a7, odd groups B in v18 by A in s2 to s9, and each half loads the
+  # operands of the other.
+k_loop:
+  vle32.v v18, (t3)
+  lw s2, 0*A_PITCH+4(t0)
+  vdot4_vx 0, 16, 10
+  lw s3, 1*A_PITCH+4(t0)
+  vdot4_vx 2, 16, 11
+  lw s4, 2*A_PITCH+4(t0)
+  vdot4_vx 4, 16, 12
+  lw s5, 3*A_PITCH+4(t0)
+  vdot4_vx 6, 16, 13
+  lw s6, 4*A_PITCH+4(t0)
+  vdot4_vx 8, 16, 14
+  lw s7, 5*A_PITCH+4(t0)
+  vdot4_vx 10, 16, 15
+  lw s8, 6*A_PITCH+4(t0)
+  vdot4_vx 12, 16, 16
+  lw s9, 7*A_PITCH+4(t0)
+  vdot4_vx 14, 16, 17
+  addi t0, t0, 8
+  beq t0, t1, k_last
+  addi t2, t2, 2 * GROUP_BYTES
+  vle32.v v16, (t2)
+  lw a0, 0*A_PITCH(t0)
+  vdot4_vx 0, 18, 18
+  lw a1, 1*A_PITCH(t0)
+  vdot4_vx 2, 18, 19
+  lw a2, 2*A_PITCH(t0)
+  vdot4_vx 4, 18, 20
+  lw a3, 3*A_PITCH(t0)
+  vdot4_vx 6, 18, 21
+  lw a4, 4*A_PITCH(t0)
+  vdot4_vx 8, 18, 22
+  lw a5, 5*A_PITCH(t0)
+  vdot4_vx 10, 18, 23
+  lw a6, 6*A_PITCH(t0)
+  vdot4_vx 12, 18, 24
+  lw a7, 7*A_PITCH(t0)
+  vdot4_vx 14, 18, 25
+  addi t3, t3, 2 * GROUP_BYTES
+  j k_loop
+
+k_last:
+  vdot4_vx 0, 18, 18
+  vdot4_vx 2, 18, 19
+  vdot4_vx 4, 18, 20
+  vdot4_vx 6, 18, 21
+  vdot4_vx 8, 18, 22
+  vdot4_vx 10, 18, 23
+  vdot4_vx 12, 18, 24
+  vdot4_vx 14, 18, 25
+
+  # requantize, then four rows to a word, as the packed layout of B
+  vrequant_vx 0, 0, 26
+  vrequant_vx 2, 2, 26
+  vrequant_vx 4, 4, 26
+  vrequant_vx 6, 6, 26
+  vrequant_vx 8, 8, 26
+  vrequant_vx 10, 10, 26
+  vrequant_vx 12, 12, 26
+  vrequant_vx 14, 14, 26
+  pack_rows v0, v2, v4, v6
+  pack_rows v8, v10, v12, v14
+  add t6, s1, t4
+  vse32.v v0, (t6)
+  addi t6, t6, GROUP_BYTES
+  vse32.v v8, (t6)
+
+  add t4, t4, t5
+  li t6, GROUP_BYTES
+  bltu t4, t6, column_block
+  addi s0, s0, BLOCK_ROWS * A_PITCH
+  addi s1, s1, 2 * GROUP_BYTES
+  addi tp, tp, -1
+  bnez tp, row_block
+
+  fence
+  record_cycles 2
+  li t0, FM_EBP_BAR_ARRIVE(0)
+  sw zero, 0(t0)
+  li a0, FM_EVT_BARRIER(0)
+  call wait_event
+  li t0, FM_EBP_CORE_ID
+  lw t1, 0(t0)
+  bnez t1, park
+
+  # result out
+  li a0, C_TCDM
+  la a1, gemm_c
+  li a2, MATRIX_BYTES
+  li a3, 1
+  li a4, 0
+  li a5, 0
+  call dma_push
+  call dma_wait
+  record_cycles 3
+  li a0, 0
+  j fm_exit
+
+park:
+  wfi
+  j park
+
+# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
+wait_event:
+  li t0, FM_EBP_EVT_MASK
+  sw a0, 0(t0)
+  li t0, FM_EBP_EVT_WAIT
+  lw t1, 0(t0)
+  li t0, FM_EBP_EVT_STATUS
+  sw a0, 0(t0)
+  ret
+
+# Pushes a3 rows of a2 bytes from a0 to a1, with row strides a4 and a5,
+# and leaves the descriptor ID in a7. Uses t0 and t1.
+dma_push:
+  li t0, FM_DMA_SRC
+  sw a0, 0(t0)
+  li t0, FM_DMA_DST
+  sw a1, 0(t0)
+  li t0, FM_DMA_LENGTH
+  sw a2, 0(t0)
+  li t0, FM_DMA_COUNT1
+  sw a3, 0(t0)
+  li t0, FM_DMA_SRC_STRIDE1
+  sw a4, 0(t0)
+  li t0, FM_DMA_DST_STRIDE1
+  sw a5, 0(t0)
+  li t1, 1
+  li t0, FM_DMA_COUNT2
+  sw t1, 0(t0)
+  li t0, FM_DMA_SRC_STRIDE2
+  sw zero, 0(t0)
+  li t0, FM_DMA_DST_STRIDE2
+  sw zero, 0(t0)
+  li t0, FM_DMA_PUSH
+  lw a7, 0(t0)
+  bltz a7, dma_failed
+  ret
+
+# Waits until descriptor a7 and every one pushed before it have completed
+# with done. Descriptors complete in push order. Uses t0 to t3.
+dma_wait:
+  li t0, FM_EBP_EVT_MASK
+  li t1, FM_EVT_DMA
+  sw t1, 0(t0)
+  slli t3, a7, 2
+  li t0, FM_DMA_DESC_STATUS(0)
+  add t3, t3, t0
+1:
+  li t0, FM_EBP_EVT_WAIT
+  lw t1, 0(t0)
+  li t0, FM_EBP_EVT_STATUS
+  li t1, FM_EVT_DMA
+  sw t1, 0(t0)
+  lw t1, 0(t3)
+  beqz t1, 1b
+  li t0, FM_DMA_DONE
+  bne t1, t0, dma_failed
+  ret
+
+dma_failed:
+  li a0, 2
+  j fm_exit
+
+  .data
+  .align 6
+  .globl gemm_params
+gemm_params:
+  .word 0, 0
+  .align 6
+  .globl gemm_a
+gemm_a:
+  .zero MATRIX_BYTES
+  .globl gemm_b
+gemm_b:
+  .zero MATRIX_BYTES
+  .globl gemm_c
+gemm_c:
+  .zero MATRIX_BYTES
+  .globl gemm_c_end
+gemm_c_end:
+  .globl gemm_cycles
+gemm_cycles:
+  .zero 64
