@@ -117,6 +117,8 @@ std::string test_block_reset(Sim &sim, const Options &options) {
   sim.dram.settings.latency_max = std::max(sim.dram.settings.latency_max, 100u);
   sim.budget = 1500000;
   sim.reset();
+  // End state only. The reference cannot follow a block reset in the middle
+  // of the program, so it runs the whole program once, as the rerun does.
   ProgramRun run(sim, program_path(options, "top/traffic"), true, false);
   std::vector<uint8_t> input(run.program.symbol("traffic_input_end") - run.program.symbol("traffic_input"));
   for (uint8_t &byte : input) byte = static_cast<uint8_t>(sim.env.random.word());

@@ -107,7 +107,8 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
     throw TestFailure(format("the warm row took %u cycles from first load to last store, target %u (cold row %u)",
                              warm, kSoftmaxTarget, cold));
   }
-  return format("cycles=%u cold=%u worst=%.2e compare=%s", warm, cold, worst, run.mode().c_str());
+  return format("cycles=%u cold=%u worst=%.2e compare=%s timed=%llu", warm, cold, worst, run.mode().c_str(),
+                static_cast<unsigned long long>(sim.reference.timed_values()));
 }
 
 // GEMM
@@ -146,25 +147,6 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
 
   const uint32_t code = run.finish(1200000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  run.compare("gemm_c", "gemm_c_end");
-
-  // Independent product in 64-bit integers, against C as packed by the program
-  std::vector<uint8_t> c_packed(kDim * kDim);
-  sim.dram.read(run.program.symbol("gemm_c"), c_packed.data(), c_packed.size());
-  unsigned saturated = 0;
-  for (unsigned m = 0; m < kDim; ++m) {
-    for (unsigned n = 0; n < kDim; ++n) {
-      int64_t sum = 0;
-      for (unsigned k = 0; k < kDim; ++k) sum += int64_t{a[m * kDim + k]} * b[k * kDim + n];
-      const int8_t expected = requantize(static_cast<int32_t>(sum), scale, kRequantShift);
-      if (expected == 127 || expected == -128) ++saturated;
-      const int8_t seen = static_cast<int8_t>(c_packed[(m / 4) * kDim * 4 + n * 4 + m % 4]);
-      if (seen != expected) {
-        throw TestFailure(format("C[%u][%u] is %d, the integer product gives %d (sum %lld, scale %d)", m, n, seen,
-                                 expected, static_cast<long long>(sum), scale));
-      }
-    }
-  }
 
   // MACs per cycle per core, over the compute loop of the slowest core and over the whole kernel
   uint32_t cycles[4 * 4];
@@ -179,10 +161,31 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   const std::string figures =
       format("compute=%u cycles (%.2f MAC/cycle, %.1f%% of peak) kernel=%u cycles (%.2f MAC/cycle, %.1f%%)", compute,
              compute_rate, 100.0 * compute_rate / peak, kernel, kernel_rate, 100.0 * kernel_rate / peak);
+
+  // Independent product in 64-bit integers, against C as packed by the program
+  std::vector<uint8_t> c_packed(kDim * kDim);
+  sim.dram.read(run.program.symbol("gemm_c"), c_packed.data(), c_packed.size());
+  unsigned saturated = 0;
+  for (unsigned m = 0; m < kDim; ++m) {
+    for (unsigned n = 0; n < kDim; ++n) {
+      int64_t sum = 0;
+      for (unsigned k = 0; k < kDim; ++k) sum += int64_t{a[m * kDim + k]} * b[k * kDim + n];
+      const int8_t expected = requantize(static_cast<int32_t>(sum), scale, kRequantShift);
+      if (expected == 127 || expected == -128) ++saturated;
+      const int8_t seen = static_cast<int8_t>(c_packed[(m / 4) * kDim * 4 + n * 4 + m % 4]);
+      if (seen != expected) {
+        throw TestFailure(format("C[%u][%u] is %d, the integer product gives %d (sum %lld, scale %d), %s", m, n,
+                                 seen, expected, static_cast<long long>(sum), scale, figures.c_str()));
+      }
+    }
+  }
+
+  run.compare("gemm_c", "gemm_c_end");
   if (target && compute_rate < kGemmTarget * peak) {
     throw TestFailure(format("below %.0f%% of peak: %s", 100.0 * kGemmTarget, figures.c_str()));
   }
-  return format("%s saturated=%u compare=%s", figures.c_str(), saturated, run.mode().c_str());
+  return format("%s saturated=%u compare=%s timed=%llu", figures.c_str(), saturated, run.mode().c_str(),
+                static_cast<unsigned long long>(sim.reference.timed_values()));
 }
 
 const RegisterTests registered({

@@ -12,19 +12,6 @@
   .equ MATRIX_BYTES, DIM * DIM
   .equ BLOCK_ROWS, 8
 
-# Low bytes of four SEW-32 vectors into one, first argument lowest
-.macro pack_rows first, second, third, fourth
-  vand.vx \first, \first, s11
-  vand.vx \second, \second, s11
-  vsll.vi \second, \second, 8
-  vand.vx \third, \third, s11
-  vsll.vi \third, \third, 16
-  vsll.vi \fourth, \fourth, 24
-  vor.vv \first, \first, \second
-  vor.vv \first, \first, \third
-  vor.vv \first, \first, \fourth
-.endm
-
 # mcycle into word \slot of this core's record in gemm_cycles. Uses t0 to t2.
 .macro record_cycles slot
   csrr t2, mcycle
@@ -97,16 +84,11 @@ compute:
   slli t1, t1, 6
   li t2, C_TCDM
   add s1, t1, t2
-  li s11, 0xFF
+  li s11, 0x80808080
   vsetvli t5, zero, e32, m2, ta, ma
   slli t5, t5, 2
 
   record_cycles 1
-
-row_block:
-  li t4, 0
-
-column_block:
   vmv.v.i v0, 0
   vmv.v.i v2, 0
   vmv.v.i v4, 0
@@ -115,12 +97,11 @@ column_block:
   vmv.v.i v10, 0
   vmv.v.i v12, 0
   vmv.v.i v14, 0
+
+  li t4, 0
   li t2, B_TCDM
-  add t2, t2, t4
-  addi t3, t2, GROUP_BYTES
-  mv t0, s0
-  addi t1, s0, DIM
   vle32.v v16, (t2)
+  mv t0, s0
   lw a0, 0*A_PITCH(t0)
   lw a1, 1*A_PITCH(t0)
   lw a2, 2*A_PITCH(t0)
@@ -129,6 +110,13 @@ column_block:
   lw a5, 5*A_PITCH(t0)
   lw a6, 6*A_PITCH(t0)
   lw a7, 7*A_PITCH(t0)
+
+block:
+  mv t0, s0
+  addi t1, s0, DIM
+  li t2, B_TCDM
+  add t2, t2, t4
+  addi t3, t2, GROUP_BYTES
 
   # Two groups of four k per pass. Even groups multiply B in v16 by A in
   # a0 to a7, odd groups B in v18 by A in s2 to s9, and each half loads the
@@ -184,29 +172,71 @@ k_last:
   vdot4_vx 12, 18, 24
   vdot4_vx 14, 18, 25
 
-  # requantize, then four rows to a word, as the packed layout of B
+  # The next block's first A and B are loaded before this block's results
+  # are packed, so that they do not wait behind the stores and the queue of
+  # vector instructions. After the last block B is read again, which is
+  # harmless, but A would be read past its end.
+  add t6, s1, t4
+  add t4, t4, t5
+  li t0, GROUP_BYTES
+  bltu t4, t0, 1f
+  li t4, 0
+  addi s0, s0, BLOCK_ROWS * A_PITCH
+  addi s1, s1, 2 * GROUP_BYTES
+  addi tp, tp, -1
+1:
+  li t2, B_TCDM
+  add t2, t2, t4
+  vle32.v v16, (t2)
+  beqz tp, 2f
+  mv t0, s0
+  lw a0, 0*A_PITCH(t0)
+  lw a1, 1*A_PITCH(t0)
+  lw a2, 2*A_PITCH(t0)
+  lw a3, 3*A_PITCH(t0)
+  lw a4, 4*A_PITCH(t0)
+  lw a5, 5*A_PITCH(t0)
+  lw a6, 6*A_PITCH(t0)
+  lw a7, 7*A_PITCH(t0)
+2:
+
+  # Requantize and pack four rows to a word, as in the layout of B. With the
+  # rows sign-extended, r0 + r1 << 8 + r2 << 16 + r3 << 24 plus 0x80808080 has
+  # each byte offset by 0x80, which the XOR removes. The shifts run as
+  # multiplies so that the ALU is left with the bias and the clearing.
+  li t0, 1 << 8
+  li t1, 1 << 16
+  li t2, 1 << 24
   vrequant_vx 0, 0, 26
   vrequant_vx 2, 2, 26
   vrequant_vx 4, 4, 26
   vrequant_vx 6, 6, 26
+  vmacc.vx v0, t0, v2
+  vmacc.vx v0, t1, v4
+  vmacc.vx v0, t2, v6
   vrequant_vx 8, 8, 26
   vrequant_vx 10, 10, 26
   vrequant_vx 12, 12, 26
   vrequant_vx 14, 14, 26
-  pack_rows v0, v2, v4, v6
-  pack_rows v8, v10, v12, v14
-  add t6, s1, t4
+  vmacc.vx v8, t0, v10
+  vmacc.vx v8, t1, v12
+  vmacc.vx v8, t2, v14
+  vmv.v.i v2, 0
+  vmv.v.i v4, 0
+  vmv.v.i v6, 0
+  vadd.vx v0, v0, s11
+  vxor.vx v0, v0, s11
   vse32.v v0, (t6)
+  vmv.v.i v10, 0
+  vmv.v.i v12, 0
+  vmv.v.i v14, 0
+  vadd.vx v8, v8, s11
+  vxor.vx v8, v8, s11
   addi t6, t6, GROUP_BYTES
   vse32.v v8, (t6)
-
-  add t4, t4, t5
-  li t6, GROUP_BYTES
-  bltu t4, t6, column_block
-  addi s0, s0, BLOCK_ROWS * A_PITCH
-  addi s1, s1, 2 * GROUP_BYTES
-  addi tp, tp, -1
-  bnez tp, row_block
+  vmv.v.i v0, 0
+  vmv.v.i v8, 0
+  bnez tp, block
 
   fence
   record_cycles 2
