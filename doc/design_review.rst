@@ -128,7 +128,7 @@ list in the README repeats every row that is not yet covered.
      - The targets are held on the large build. The small build's figures
        are reported.
      - Softmax measurement on the large build in ``make test``
-     - open: the top-level ``softmax_target`` takes 309 cycles. The vector unit alone takes 237 (``make test-vector``).
+     - open: the top-level ``softmax_target`` took 309 cycles on a cold row. It now measures a warm second row, not yet run on the large build (small build: 646 cycles warm, 788 to 1049 cold). The vector unit alone takes 237 (``make test-vector``).
    * - DR-13
      - Always-on activity counters use most of the gating allowance.
      - minor
@@ -139,8 +139,8 @@ list in the README repeats every row that is not yet covered.
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor
      - The kernel reuses B across eight rows with eight accumulators.
-     - GEMM measurement in ``make test``
-     - open: no GEMM program yet
+     - ``gemm`` and ``gemm_target`` in ``make test-top``
+     - open: small build 6.26 MACs per cycle per core over the compute loop (78% of its peak), large build not yet run
    * - DR-15
      - Both ways' tags in one RAM word let one refill rewrite the other
        way's tag.

@@ -380,8 +380,15 @@ Known issues
 * ``qchannel_deny_error`` fails on both builds. The test reads the trap
   cause that the handler stores before the handler, still being fetched
   from DRAM, can have stored it. The deny and the interrupt come in time.
-* ``softmax_target`` measures 309 cycles against the 256-cycle target. The
-  window includes cold instruction-cache misses.
+* ``softmax_target`` measured 309 cycles on a cold row against the
+  256-cycle target. It now measures the warm second row, which has not yet
+  been run on the large build, so it stays listed.
+* ``gemm_target`` has not yet been run on the large build, and is listed
+  until it has. The small build reaches 78% of its own peak over the
+  compute loop.
+* Lockstep by default has been run on the small build only. The large
+  build's tests, ``random_3``, ``random_4`` and ``random_errors_2`` among
+  them, have not yet run in lockstep.
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
-  the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
-  request with vector work queued (R-2) have no top-level test yet.
+  the clock-gating measurement (DR-13) and a Q-channel request with vector
+  work queued (R-2) have no top-level test yet.
