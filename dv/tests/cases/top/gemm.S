@@ -52,6 +52,7 @@ main:
   li a4, DIM
   li a5, A_PITCH
   call dma_push
+  mv s2, a7
   la a0, gemm_b
   li a1, B_TCDM
   li a2, MATRIX_BYTES
@@ -60,6 +61,12 @@ main:
   li a5, 0
   call dma_push
   call dma_wait
+  slli t0, s2, 2
+  li t1, FM_DMA_DESC_STATUS(0)
+  add t0, t0, t1
+  lw t1, 0(t0)
+  li t0, FM_DMA_DONE
+  bne t1, t0, dma_failed
   li t1, 1
   sll t1, t1, s0
   addi t1, t1, -2
@@ -302,8 +309,8 @@ dma_push:
   bltz a7, dma_failed
   ret
 
-# Waits until descriptor a7 and every one pushed before it have completed
-# with done. Descriptors complete in push order. Uses t0 to t3.
+# Waits until descriptor a7 has completed, and with it every descriptor
+# pushed before it, and fails unless a7 is done. Uses t0 to t3.
 dma_wait:
   li t0, FM_EBP_EVT_MASK
   li t1, FM_EVT_DMA
