@@ -373,6 +373,17 @@ Results
    * - ``make test-top``, seed 1
      - large 18 passed, 2 failed; small 14 passed, 1 failed
      - End-state comparison. The failures are the known issues below.
+   * - The 16 tests of ``make test-top-small``, seed 1, lockstep
+       (``TOP_TRACE=1``)
+     - 15 passed, 1 failed
+     - The failure is ``qchannel_deny_error``, a known issue. Every
+       program test compared in lockstep except ``block_reset`` and the
+       Q-channel tests. The tests were run as ``top_run`` runs them, three
+       at a time on a shared machine.
+   * - The same 16 tests with ``TOP_TRACE=0``
+     - 15 passed, 1 failed
+     - 190 s of wall time in all, against 233 s in lockstep (22% more).
+       The longest test, ``random_errors_1``, took 54 s and 68 s.
 
 Known issues
 ------------
