@@ -136,7 +136,9 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   for (int8_t &value : b) value = static_cast<int8_t>(sim.env.random.word());
   std::vector<uint8_t> b_packed(kDim * kDim);
   for (unsigned k = 0; k < kDim; ++k) {
-    for (unsigned n = 0; n < kDim; ++n) b_packed[(k / 4) * kDim * 4 + n * 4 + k % 4] = static_cast<uint8_t>(b[k * kDim + n]);
+    for (unsigned n = 0; n < kDim; ++n) {
+      b_packed[(k / 4) * kDim * 4 + n * 4 + k % 4] = static_cast<uint8_t>(b[k * kDim + n]);
+    }
   }
   const int32_t scale = static_cast<int32_t>(sim.env.random.range(64, 127));
   const uint32_t params[2] = {kBuild.cores, static_cast<uint32_t>(scale) | kRequantShift << 16};
@@ -154,7 +156,9 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   const double macs = static_cast<double>(kDim) * kDim * kDim / kBuild.cores;
   const double peak = 4.0 * kBuild.lanes;
   uint32_t compute = 0;
-  for (unsigned core = 0; core < kBuild.cores; ++core) compute = std::max(compute, cycles[4 * core + 2] - cycles[4 * core + 1]);
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    compute = std::max(compute, cycles[4 * core + 2] - cycles[4 * core + 1]);
+  }
   const uint32_t kernel = cycles[3] - cycles[0];
   const double compute_rate = macs / compute;
   const double kernel_rate = macs / kernel;
