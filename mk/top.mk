@@ -16,7 +16,7 @@ TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
 TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
 TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
-TOP_TESTS_MESH :=
+TOP_TESTS_MESH := mesh_traffic mesh_vector reset_block_traffic
 TOP_TESTS_DEBUG :=
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
@@ -33,6 +33,8 @@ TOP_TESTS := test-top
 TEST_TARGETS += $(TOP_TESTS)
 
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
+TOP_MESH_PROGRAMS := mesh_traffic dma_queue mesh_vector mesh_bank mesh_stop
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -116,3 +118,6 @@ test-top-large: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS
 test-top-small: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
 	@rm -f $(TOP_BUILD)/top-small/cover.txt
 	$(call top_run,top,$(call top_jobs,top,small,$(TOP_TESTS_small)))
+
+# The mesh, DMA and reset programs share their synchronization routines
+$(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS))): dv/tests/cases/top/mesh_common.inc

@@ -1,0 +1,797 @@
+// Top-level mesh tests: every cluster busy at once
+#include "fm_test_util.h"
+
+#include <algorithm>
+
+namespace fmh {
+
+namespace {
+
+constexpr uint64_t kModelSteps = 20000000;
+constexpr unsigned kMaxHostBarriers = 16;
+
+uint32_t all_clusters() { return (1u << kBuild.clusters) - 1; }
+uint32_t all_harts() { return (1u << kBuild.harts()) - 1; }
+
+uint32_t rotate_left(uint32_t value, unsigned bits) { return value << bits | value >> (32 - bits); }
+
+// A program that synchronizes its clusters through the host: core 0 of each
+// cluster raises its host interrupt and waits for a doorbell, and we ring
+// every doorbell once every cluster has raised its line. With the commit
+// trace the reference follows in lockstep and sees the same doorbells.
+// Without it, the reference runs on its own before the RTL starts, and we
+// play the host for it whenever all of its harts wait.
+class MeshRun {
+ public:
+  // Resets that the reference does not model need allow_lockstep false
+  MeshRun(Sim &sim, const std::string &path, bool allow_lockstep = true)
+      : run(sim, path, allow_lockstep && Reference::trace_available()),
+        sim_(sim),
+        lockstep_(allow_lockstep && Reference::trace_available()) {}
+
+  void boot(uint32_t fetch_mask = all_harts()) {
+    configure(fetch_mask);
+    if (lockstep_) return;
+    for (unsigned round = 0;; ++round) {
+      std::string reason;
+      if (sim_.reference.run(kModelSteps, model_exit_, reason)) break;
+      if (round == kMaxHostBarriers || sim_.reference.irq_lines() != all_clusters()) {
+        throw TestFailure("reference: " + reason);
+      }
+      for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.reference.apb_write(apb_irq_status(c), 1);
+      for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.reference.apb_write(apb_doorbell(c), 1);
+    }
+  }
+
+  // Host registers only, also after a block reset
+  void configure(uint32_t fetch_mask = all_harts()) {
+    sim_.irq.allowed = all_clusters();
+    run.boot(fetch_mask, all_clusters());
+  }
+
+  // Clears what a cluster reset leaves behind in the host registers
+  void clear_interrupts() {
+    for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_irq_status(c), 1);
+  }
+
+  // Plays the host until the mailbox is written. Returns the exit code.
+  uint32_t finish(uint64_t limit) {
+    const uint64_t start = sim_.env.cycle;
+    while (!sim_.dram.mailbox_written()) {
+      if (sim_.env.cycle - start >= limit) {
+        throw TestFailure(format("the test mailbox write did not happen within %llu cycles (%u host barriers done)",
+                                 static_cast<unsigned long long>(limit), host_barriers));
+      }
+      bool raised = true;
+      for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim_.irq.level(c);
+      if (raised) {
+        for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_irq_status(c), 1);
+        for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_doorbell(c), 1);
+        ++host_barriers;
+      }
+      sim_.step();
+    }
+    const uint32_t code = run.finish(1);
+    if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
+    return code;
+  }
+
+  void compare(const std::string &begin, const std::string &end) {
+    const uint32_t first = run.program.symbol(begin);
+    const uint32_t last = run.program.symbol(end);
+    std::vector<uint8_t> rtl(last - first);
+    std::vector<uint8_t> model(last - first);
+    sim_.dram.read(first, rtl.data(), rtl.size());
+    sim_.reference.read(first, model.data(), model.size());
+    size_t differences = 0;
+    size_t at = 0;
+    for (size_t i = 0; i < rtl.size(); ++i) {
+      if (rtl[i] != model[i] && differences++ == 0) at = i;
+    }
+    if (differences) {
+      throw TestFailure(format("%zu bytes of %s differ from the reference, first at 0x%08x (0x%02x, reference 0x%02x)",
+                               differences, begin.c_str(), first + static_cast<uint32_t>(at), rtl[at], model[at]));
+    }
+  }
+
+  std::string mode() const {
+    if (lockstep_) {
+      return format("lockstep (%llu commits, %llu store bytes)",
+                    static_cast<unsigned long long>(sim_.reference.commits_checked()),
+                    static_cast<unsigned long long>(sim_.reference.stores_checked()));
+    }
+    return "end state";
+  }
+
+  ProgramRun run;
+  unsigned host_barriers = 0;
+
+ private:
+  Sim &sim_;
+  bool lockstep_;
+  uint32_t model_exit_ = 0;
+};
+
+// Compares a DRAM region word by word with the expected words
+void expect_words(Sim &sim, uint32_t address, const std::vector<uint32_t> &expected, const char *what) {
+  for (size_t i = 0; i < expected.size(); ++i) {
+    const uint32_t got = sim.dram.read32(address + 4 * static_cast<uint32_t>(i));
+    if (got != expected[i]) {
+      throw TestFailure(format("%s word %zu at 0x%08x is 0x%08x, expected 0x%08x", what, i,
+                               address + 4 * static_cast<uint32_t>(i), got, expected[i]));
+    }
+  }
+}
+
+std::vector<uint8_t> random_bytes(Random &random, size_t length) {
+  std::vector<uint8_t> bytes(length);
+  for (uint8_t &byte : bytes) byte = static_cast<uint8_t>(random.word());
+  return bytes;
+}
+
+// Scalar traffic
+
+constexpr unsigned kSlotWords = 16;
+constexpr unsigned kCounterWords = 32;
+constexpr unsigned kTargetL2 = 8;
+constexpr unsigned kTargetDram = 9;
+constexpr uint32_t kDmaBytes = 512;
+constexpr unsigned kLrScRounds = 8;
+
+uint32_t slot_value(unsigned hart, unsigned target, unsigned index) {
+  uint32_t value = hart << 24 | target << 16 | index << 8 | 0xA5;
+  if (index & 1) {
+    value = (value & 0xFFFF) | (hart << 8 | index) << 16;
+  } else if (index & 3) {
+    value = (value & 0xFFFF00FF) | (index ^ 0x55) << 8;
+  }
+  return value;
+}
+
+void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data);
+
+std::string test_mesh_traffic(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_traffic"));
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("mesh_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+  const uint32_t code = mesh.finish(2500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  check_traffic(sim, mesh, data);
+  return format("cycles=%llu host_barriers=%u axi: %s compare=%s", static_cast<unsigned long long>(cycles),
+                mesh.host_barriers, sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data) {
+  const Program &program = mesh.run.program;
+  mesh.compare("mesh_result", "mesh_result_end");
+
+  // Independent expectations
+  const unsigned clusters = kBuild.clusters;
+  const unsigned cores = kBuild.cores;
+  const unsigned harts = kBuild.harts();
+  const uint32_t output = program.symbol("mesh_result");
+  std::vector<uint32_t> moved(clusters * kDmaBytes / 4);
+  for (size_t i = 0; i < moved.size(); ++i) {
+    moved[i] = data[4 * i] | data[4 * i + 1] << 8 | data[4 * i + 2] << 16 | static_cast<uint32_t>(data[4 * i + 3]) << 24;
+  }
+  expect_words(sim, output, moved, "DMA block after four hops");
+
+  std::vector<uint32_t> sums(16, 0);
+  for (unsigned hart = 0; hart < harts; ++hart) {
+    const unsigned cluster = hart / cores;
+    std::vector<unsigned> targets;
+    for (unsigned j = 0; j < clusters; ++j) targets.push_back((cluster + 1 + j) % clusters);
+    targets.push_back(kTargetL2);
+    targets.push_back(kTargetDram);
+    for (unsigned target : targets) {
+      for (unsigned i = 0; i < kSlotWords; ++i) sums[hart] = rotate_left(sums[hart], 5) + slot_value(hart, target, i);
+    }
+  }
+  const uint32_t sum_address = output + 4 * kDmaBytes;
+  expect_words(sim, sum_address, sums, "slot sum");
+
+  std::vector<uint32_t> counters;
+  for (unsigned target = 0; target < clusters; ++target) {
+    std::vector<uint32_t> block(kCounterWords, 0);
+    block[4] = 0xFFFFFFFFu;
+    block[5] = 0xFFFFFFFFu;
+    int32_t maximum = INT32_MIN;
+    for (unsigned hart = 0; hart < harts; ++hart) {
+      const int32_t signed_value = static_cast<int32_t>(hart ^ 5) - 8;
+      block[0] += hart + 1;
+      block[1] |= 1u << hart;
+      maximum = std::max(maximum, signed_value);
+      block[3] ^= 0x01010101u * hart;
+      block[4] = std::min(block[4], static_cast<uint32_t>(signed_value));
+      block[5] &= ~(1u << hart);
+      block[8 + hart] = (hart << 8 | target) + 1;
+    }
+    block[2] = static_cast<uint32_t>(std::max(maximum, 0));
+    for (unsigned core = 0; core < cores; ++core) block[24 + core] = kLrScRounds;
+    counters.insert(counters.end(), block.begin(), block.end());
+  }
+  const uint32_t counter_address = sum_address + 4 * 16;
+  expect_words(sim, counter_address, counters, "counter");
+
+  std::vector<uint32_t> slots;
+  for (unsigned hart = 0; hart < harts; ++hart) {
+    for (unsigned i = 0; i < kSlotWords; ++i) slots.push_back(slot_value(hart, kTargetDram, i));
+  }
+  const uint32_t dram_slots = counter_address + 4 * 4 * kCounterWords;
+  expect_words(sim, dram_slots, slots, "DRAM slot");
+  slots.clear();
+  for (unsigned target : {0u, 1u, 2u, 3u, kTargetL2}) {
+    if (target != kTargetL2 && target >= clusters) continue;
+    for (unsigned hart = 0; hart < harts; ++hart) {
+      for (unsigned i = 0; i < kSlotWords; ++i) slots.push_back(slot_value(hart, target, i));
+    }
+  }
+  expect_words(sim, dram_slots + 4 * kSlotWords * 16, slots, "slot copy");
+}
+
+// DMA queue, errors and abort on every cluster at once
+
+constexpr uint32_t kDmaSourceBytes = 8192;
+constexpr uint32_t kDmaQueueBytes = 8 * 1024;
+constexpr uint32_t kDmaPlaneBytes = 2048;
+constexpr uint32_t kDmaAbortBytes = 4096;
+
+std::string test_dma_queue(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  sim.dram.add_error_range(kDecErrBase, kErrorWindow, kAxiDecErr);
+  sim.dram.hold_writes = true;
+  sim.budget = 3000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/dma_queue"), false);
+  const uint32_t source = run.program.symbol("dma_source");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, run.program.symbol("dma_source_end") - source);
+  run.preload(source, data.data(), data.size());
+  sim.irq.allowed = all_clusters();
+  run.boot(all_harts(), all_clusters());
+
+  // Write responses stay held until every cluster has seen its queue full
+  sim.wait(
+      [&] {
+        if (sim.dram.mailbox_written()) return true;
+        for (unsigned c = 0; c < kBuild.clusters; ++c) {
+          if (!sim.irq.level(c)) return false;
+        }
+        return true;
+      },
+      400000, "a refused push on every cluster");
+  if (sim.dram.mailbox_written()) {
+    throw TestFailure(format("the program ended with code %u before every cluster saw its queue full",
+                             sim.dram.mailbox_value() >> 1));
+  }
+  const unsigned held = sim.dram.writes_outstanding();
+  sim.dram.hold_writes = false;
+  for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_irq_status(c), 1);
+
+  const uint32_t code = run.finish(2500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+
+  const uint32_t status = run.program.symbol("dma_status");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    const uint32_t queued = sim.dram.read32(status + 64 * c);
+    const uint32_t aborting = sim.dram.read32(status + 64 * c + 4);
+    if ((queued & 0xF) != 8) throw TestFailure(format("cluster %u: STATUS 0x%x with the queue full", c, queued));
+    if ((aborting & 0xF) != 3) throw TestFailure(format("cluster %u: STATUS 0x%x before the abort", c, aborting));
+  }
+
+  auto source_word = [&](unsigned cluster, uint32_t offset) {
+    const uint32_t at = cluster * kDmaSourceBytes + offset;
+    return data[at] | data[at + 1] << 8 | data[at + 2] << 16 | static_cast<uint32_t>(data[at + 3]) << 24;
+  };
+  const uint32_t queue_out = run.program.symbol("dma_queue_out");
+  const uint32_t plane_out = run.program.symbol("dma_plane_out");
+  const uint32_t abort_out = run.program.symbol("dma_abort_out");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    std::vector<uint32_t> expected;
+    for (uint32_t offset = 0; offset < kDmaQueueBytes; offset += 4) expected.push_back(source_word(c, offset));
+    expect_words(sim, queue_out + c * kDmaQueueBytes, expected, "queued copy");
+
+    // Planes go out in reverse order, rows of 32 bytes at a 48-byte pitch
+    expected.assign(kDmaPlaneBytes / 4, 0);
+    for (uint32_t plane = 0; plane < 8; ++plane) {
+      for (uint32_t row = 0; row < 4; ++row) {
+        for (uint32_t byte = 0; byte < 32; byte += 4) {
+          const uint32_t packed = plane * 256 + row * 64 + byte;
+          const uint32_t gathered = packed / 64 * 128 + packed % 64;
+          expected[((7 - plane) * 256 + row * 48 + byte) / 4] = source_word(c, gathered);
+        }
+      }
+    }
+    expect_words(sim, plane_out + c * kDmaPlaneBytes, expected, "3D scatter");
+
+    expected.clear();
+    for (uint32_t offset = 0; offset < kDmaAbortBytes; offset += 4) expected.push_back(source_word(c, offset));
+    expect_words(sim, abort_out + c * kDmaAbortBytes, expected, "copy after the abort");
+  }
+  return format("cycles=%llu writes_held=%u axi: %s", static_cast<unsigned long long>(sim.env.cycle), held,
+                sim.dram.settings.describe().c_str());
+}
+
+// Remote vector accesses
+
+constexpr uint32_t kUnitOffset = 0x1000;
+constexpr uint32_t kIndexedOffset = 0x2000;
+constexpr uint32_t kL2Strided = kL2Base + 0x4000;
+constexpr uint32_t kVectorHartBytes = 512;
+constexpr uint32_t kRowBytes = 64;
+constexpr uint32_t kVectorError = 0xA0000000u;
+constexpr uint32_t kBeforeError = 64;
+constexpr uint32_t kLoadAccessFault = 5;
+
+std::string test_mesh_vector(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  sim.budget = 3000000;
+  sim.reset();
+  if (!sim.reference.add_error_range(kSlvErrBase, kErrorWindow)) {
+    throw TestFailure("the reference model has no bus-error ranges (fm_model_add_error_range)");
+  }
+  MeshRun mesh(sim, program_path(options, "top/mesh_vector"));
+  const Program &program = mesh.run.program;
+  const unsigned clusters = kBuild.clusters;
+  const unsigned cores = kBuild.cores;
+  const unsigned harts = kBuild.harts();
+  const unsigned elements = kBuild.vlen() * 2 / 32;
+  auto ramp = [](unsigned hart, unsigned element) { return element + (hart << 16); };
+
+  // Gather offsets from 0x1000_0000: element e of hart h reads element e of
+  // hart h + 1 + e, every third one from its strided copy in L2
+  std::vector<uint32_t> index(16 * 16, 0);
+  std::vector<uint32_t> gathered(harts * elements);
+  for (unsigned hart = 0; hart < harts; ++hart) {
+    for (unsigned e = 0; e < elements; ++e) {
+      const unsigned source = (hart + 1 + e) % harts;
+      const unsigned holder = (source / cores + 1) % clusters;
+      const uint32_t address = e % 3 == 2 ? kL2Strided + source * kVectorHartBytes + 8 * e
+                                          : kTcdmBase + holder * kTcdmStride + kUnitOffset + source * 256 + 4 * e;
+      index[16 * hart + e] = address - kTcdmBase;
+      gathered[hart * elements + e] = ramp(source, e);
+    }
+  }
+  mesh.run.preload(program.symbol("vec_index"), index.data(), 4 * index.size());
+  std::vector<uint32_t> before(kBeforeError);
+  for (uint32_t i = 0; i < kBeforeError; ++i) before[i] = 0xC0DE0000u + i;
+  mesh.run.preload(kVectorError - 4 * kBeforeError, before.data(), 4 * before.size());
+
+  mesh.boot();
+  const uint32_t code = mesh.finish(2500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("vec_result", "vec_result_end");
+
+  // Independent expectations
+  const unsigned restart = elements / 2;
+  const uint32_t traps = program.symbol("vec_traps");
+  const uint32_t rows = program.symbol("vec_rows");
+  for (unsigned hart = 0; hart < harts; ++hart) {
+    expect_words(sim, traps + 16 * hart, {kLoadAccessFault, kVectorError, restart, 0}, "trap record");
+    std::vector<uint32_t> expected(6 * kRowBytes / 4, 0);
+    for (unsigned i = 0; i < elements; ++i) {
+      const uint32_t mirrored = ramp(hart, elements - 1 - i);
+      expected[0 * 16 + i] = 2 * ramp(hart, i);
+      expected[1 * 16 + i] = ramp(hart, i) ^ 0x5A5A;
+      expected[2 * 16 + i] = 3 * mirrored;
+      expected[3 * 16 + i] = mirrored + ramp(hart, i);
+      expected[4 * 16 + i] = gathered[hart * elements + i] + 1;
+      const uint32_t loaded = i < restart ? before[kBeforeError - restart + i] : 0x7000 + i;
+      expected[5 * 16 + i] = loaded + ramp(hart, i);
+    }
+    expect_words(sim, rows + kVectorHartBytes * hart, expected, format("hart %u row", hart).c_str());
+  }
+  return format("cycles=%llu host_barriers=%u axi: %s compare=%s", static_cast<unsigned long long>(cycles),
+                mesh.host_barriers, sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+// Bank contention in cluster 0
+
+constexpr unsigned kBankDmaWords = 16;
+constexpr unsigned kIncrements = 32;
+constexpr uint32_t kDmaWordValue = 0x40000000u;
+
+std::string test_mesh_bank(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+
+  // The race on the contended word has no single reference outcome, so the
+  // reference runs on its own and we check the race against serial orders
+  MeshRun mesh(sim, program_path(options, "top/mesh_bank"), false);
+  const Program &program = mesh.run.program;
+  const uint32_t source = program.symbol("bank_source");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("bank_source_end") - source);
+  mesh.run.preload(source, data.data(), data.size());
+  mesh.boot();
+  const uint32_t code = mesh.finish(2500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("bank_result", "bank_result_end");
+
+  const unsigned elements = kBuild.vlen() / 32;
+  std::vector<uint32_t> rows(4 * 16, 0);
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    for (unsigned i = 0; i < elements; ++i) rows[16 * core + i] = 2 * (i + (core << 16));
+  }
+  expect_words(sim, program.symbol("bank_rows"), rows, "bank-0 vector row");
+  std::vector<uint32_t> copied(kBankDmaWords);
+  for (unsigned i = 0; i < kBankDmaWords; ++i) {
+    copied[i] = data[4 * i] | data[4 * i + 1] << 8 | data[4 * i + 2] << 16 | static_cast<uint32_t>(data[4 * i + 3]) << 24;
+  }
+  expect_words(sim, program.symbol("bank_copy"), copied, "DMA word in bank 0");
+
+  // Every increment wrote old + 1, so the logged values must be 1 to m before
+  // the DMA write and D + 1 up after it, each exactly once
+  std::vector<uint32_t> written;
+  const uint32_t log = program.symbol("bank_log");
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    for (unsigned n = 0; n < kIncrements; ++n) written.push_back(sim.dram.read32(log + 4 * (core * kIncrements + n)));
+  }
+  std::sort(written.begin(), written.end());
+  const uint32_t before = static_cast<uint32_t>(
+      std::count_if(written.begin(), written.end(), [](uint32_t value) { return value < kDmaWordValue; }));
+  for (uint32_t i = 0; i < written.size(); ++i) {
+    const uint32_t expected = i < before ? i + 1 : kDmaWordValue + (i - before) + 1;
+    if (written[i] != expected) {
+      throw TestFailure(format("increment %u of the contended word wrote 0x%08x, a serial order gives 0x%08x (%u "
+                               "increments before the DMA write)",
+                               i, written[i], expected, before));
+    }
+  }
+  const uint32_t final_value = sim.dram.read32(program.symbol("bank_final"));
+  const uint32_t expected_final = kDmaWordValue + static_cast<uint32_t>(written.size()) - before;
+  if (final_value != expected_final) {
+    throw TestFailure(format("contended word ends as 0x%08x, expected 0x%08x", final_value, expected_final));
+  }
+  return format("cycles=%llu increments_before_dma=%u of %zu axi: %s compare=%s",
+                static_cast<unsigned long long>(cycles), before, written.size(),
+                sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+// Resets under traffic
+
+constexpr uint32_t kDmControl = 0x440;
+constexpr uint32_t kDmActive = 1u << 0;
+constexpr uint32_t kNdmReset = 1u << 1;
+constexpr unsigned kHartSelShift = 16;
+constexpr uint32_t kDmStatus = 0x444;
+constexpr uint32_t kAllUnavailable = 1u << 13;
+constexpr uint32_t kSbcs = 0x4E0;
+constexpr uint32_t kSbAddress0 = 0x4E4;
+constexpr uint32_t kSbData0 = 0x4F0;
+constexpr uint32_t kSbBusy = 1u << 21;
+constexpr uint32_t kSbReadOnAddr = 1u << 20;
+constexpr uint32_t kSbAccess32 = 2u << 17;
+constexpr uint32_t kSbErrorShift = 12;
+constexpr uint32_t kSbErrorMask = 7u << kSbErrorShift;
+constexpr unsigned kSbPolls = 2000;
+constexpr uint32_t kAddiA0 = 0x00000513u;
+constexpr uint32_t kProbeOffset = 0x7F00;
+
+struct SbResult {
+  uint32_t data = 0;
+  uint32_t error = 0;
+};
+
+// One system bus access through the debug module, with sberror cleared after
+SbResult sba_access(Sim &sim, bool write, uint32_t address, uint32_t data = 0) {
+  sim.apb_write(kSbcs, kSbAccess32 | (write ? 0 : kSbReadOnAddr));
+  sim.apb_write(kSbAddress0, address);
+  if (write) sim.apb_write(kSbData0, data);
+  uint32_t status = kSbBusy;
+  for (unsigned poll = 0; poll < kSbPolls && (status & kSbBusy); ++poll) status = sim.apb_read(kSbcs);
+  if (status & kSbBusy) throw TestFailure(format("system bus access to 0x%08x still busy after %u polls", address,
+                                                 kSbPolls));
+  SbResult result;
+  result.error = (status & kSbErrorMask) >> kSbErrorShift;
+  if (result.error) sim.apb_write(kSbcs, kSbErrorMask);
+  if (!write && !result.error) result.data = sim.apb_read(kSbData0);
+  return result;
+}
+
+// Waits until the harts of a cluster no longer read as unavailable, which is
+// when the cluster reset and the reset hold of its network interface end
+uint64_t wait_available(Sim &sim, unsigned cluster) {
+  const uint64_t start = sim.env.cycle;
+  sim.apb_write(kDmControl, kDmActive | cluster * kBuild.cores << kHartSelShift);
+  for (unsigned poll = 0; poll < kSbPolls; ++poll) {
+    if (!(sim.apb_read(kDmStatus) & kAllUnavailable)) return sim.env.cycle - start;
+  }
+  throw TestFailure(format("the harts of cluster %u still read as unavailable after %u polls", cluster, kSbPolls));
+}
+
+// A write and a read back into the shared memory of a cluster, right after it
+// reads as available
+void probe_cluster(Sim &sim, unsigned cluster, uint32_t value) {
+  wait_available(sim, cluster);
+  const uint32_t address = kTcdmBase + cluster * kTcdmStride + kProbeOffset;
+  const SbResult written = sba_access(sim, true, address, value);
+  const SbResult read = sba_access(sim, false, address);
+  if (written.error || read.error || read.data != value) {
+    throw TestFailure(format("system bus probe of cluster %u after its reset: write error %u, read error %u, read "
+                             "0x%08x, expected 0x%08x",
+                             cluster, written.error, read.error, read.data, value));
+  }
+}
+
+void ndmreset(Sim &sim, bool asserted) { sim.apb_write(kDmControl, kDmActive | (asserted ? kNdmReset : 0)); }
+
+bool fetches_line(const AxiDram::ReadRecord &read, uint32_t address) {
+  return read.address <= address && address < read.address + read.beats * AxiDram::kBusBytes;
+}
+
+// ndmreset twice while the refill of the boot line is outstanding. The line
+// from before the resets carries the old first instruction and must never be
+// installed.
+std::string test_reset_refill(Sim &sim, const Options &options) {
+  sim.dram.settings = AxiSettings{};
+  sim.dram.settings.latency_min = 250;
+  sim.dram.settings.latency_max = 250;
+  sim.budget = 200000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/reset_refill"), false);
+  const uint32_t entry = run.program.symbol("reset_entry");
+  sim.apb_write(kDmControl, kDmActive);
+  sim.apb_write(kApbBootAddr, entry);
+  sim.apb_write(kApbFetchEn, 1);
+
+  auto line_reads = [&] {
+    std::vector<AxiDram::ReadRecord> reads;
+    for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+      if (fetches_line(read, entry)) reads.push_back(read);
+    }
+    return reads;
+  };
+  sim.wait([&] { return !line_reads().empty() || sim.env.cycle > 3000; }, 4000, "the refill of the boot line");
+  if (line_reads().empty()) {
+    std::string seen;
+    for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+      seen += format(" 0x%08x/%u@%llu", read.address, read.beats, static_cast<unsigned long long>(read.cycle));
+    }
+    throw TestFailure(format("no refill of the boot line 0x%08x; AXI reads:%s", entry, seen.c_str()));
+  }
+  const AxiDram::ReadRecord stale = line_reads().front();
+
+  ndmreset(sim, true);
+  ndmreset(sim, false);
+  const uint64_t first_release = sim.env.cycle;
+  sim.wait([&] { return line_reads().size() >= 2; }, 200, "the refill after the first ndmreset");
+  ndmreset(sim, true);
+
+  // A system bus read into the cluster while it is in reset gets an error
+  const SbResult during = sba_access(sim, false, kTcdmBase + kProbeOffset);
+  if (!during.error) {
+    throw TestFailure(format("system bus read of cluster 0 during ndmreset answered 0x%08x without error",
+                             during.data));
+  }
+  ndmreset(sim, false);
+  const uint64_t second_release = sim.env.cycle;
+  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
+
+  // New code once the stale line has left the AXI port
+  sim.wait([&] { return sim.env.cycle >= stale.cycle + 253; }, 1000, "the stale refill's data beats");
+  const size_t before_rewrite = line_reads().size();
+  if (before_rewrite > 2) {
+    throw TestFailure(format("a refill of the boot line at cycle %llu, before the refill from before both resets "
+                             "(cycle %llu) had returned",
+                             static_cast<unsigned long long>(line_reads()[2].cycle),
+                             static_cast<unsigned long long>(stale.cycle)));
+  }
+  sim.dram.write32(entry, kAddiA0 | 0x55u << 20);
+
+  sim.wait([&] { return line_reads().size() > before_rewrite; }, 5000, "the first fetch after the resets");
+  const uint64_t fetched = line_reads().back().cycle;
+  probe_cluster(sim, 0, 0x5EED0000u | static_cast<uint32_t>(sim.env.cycle & 0xFFFF));
+
+  const uint32_t code = run.finish(100000);
+  if (code != 0x55) {
+    throw TestFailure(format("the program ended with code %u, the rewritten boot line gives 85 (1 is the stale line)",
+                             code));
+  }
+  return format("stale refill at %llu, releases at %llu and %llu, first fetch after them at %llu",
+                static_cast<unsigned long long>(stale.cycle), static_cast<unsigned long long>(first_release),
+                static_cast<unsigned long long>(second_release), static_cast<unsigned long long>(fetched));
+}
+
+// ndmreset with DMA bursts in flight on every cluster, then the whole program again
+std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 4000000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_traffic"), false);
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("mesh_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  sim.apb_write(kDmControl, kDmActive);
+  mesh.boot();
+
+  // The first burst longer than a cache line is a DMA burst
+  auto dma_reads = [&] {
+    unsigned count = 0;
+    for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) count += read.beats > 2;
+    return count;
+  };
+  const uint32_t boot = program.image.entry;
+  uint64_t waited = 0;
+  while (dma_reads() == 0) {
+    if (++waited > 1000000) throw TestFailure("no DMA burst within 1,000,000 cycles");
+    bool raised = true;
+    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
+    if (raised) {
+      mesh.clear_interrupts();
+      for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_doorbell(c), 1);
+    }
+    sim.step();
+  }
+  sim.run(sim.env.random.range(0, 60));
+  const unsigned reads = sim.dram.reads_outstanding();
+  const unsigned writes = sim.dram.writes_outstanding();
+  const uint64_t asserted = sim.env.cycle;
+  ndmreset(sim, true);
+  sim.run(sim.env.random.range(4, 40));
+  mesh.clear_interrupts();
+  const size_t reads_before = sim.dram.reads_since_reset().size();
+  ndmreset(sim, false);
+  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
+  sim.wait(
+      [&] {
+        const auto &log = sim.dram.reads_since_reset();
+        for (size_t i = reads_before; i < log.size(); ++i) {
+          if (fetches_line(log[i], boot)) return true;
+        }
+        return false;
+      },
+      20000, "the first fetch after ndmreset");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, 0xD0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
+
+  const uint32_t code = mesh.finish(3000000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  check_traffic(sim, mesh, data);
+  return format("ndmreset at cycle %llu with %u reads and %u writes outstanding, cycles=%llu axi: %s",
+                static_cast<unsigned long long>(asserted), reads, writes,
+                static_cast<unsigned long long>(sim.env.cycle), sim.dram.settings.describe().c_str());
+}
+
+// The block reset in the middle of the traffic program, then the whole program again
+std::string test_reset_block_traffic(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.dram.settings.latency_max = std::max(sim.dram.settings.latency_max, 100u);
+  sim.budget = 4000000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_traffic"), false);
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("mesh_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+
+  // Past the first host barrier, with AXI traffic in flight
+  uint64_t waited = 0;
+  while (mesh.host_barriers == 0 || sim.dram.reads_outstanding() + sim.dram.writes_outstanding() < 4) {
+    if (++waited > 1000000) throw TestFailure("no traffic past the first host barrier within 1,000,000 cycles");
+    bool raised = true;
+    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
+    if (raised) {
+      mesh.clear_interrupts();
+      for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_doorbell(c), 1);
+      ++mesh.host_barriers;
+    }
+    sim.step();
+  }
+  const unsigned in_flight = sim.dram.reads_outstanding() + sim.dram.writes_outstanding();
+  const uint64_t asserted = sim.env.cycle;
+  sim.assert_reset();
+  sim.run(Sim::kResetCycles);
+  sim.dram.ready_after_reset = 8;
+  sim.release_reset();
+
+  // An APB access in the first cycle, then the same program again
+  sim.apb.start(false, kApbId, 0);
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the first APB access after the reset");
+  if (sim.apb.result().error || sim.apb.result().data != kApbIdValue) {
+    throw TestFailure(format("ID read right after the block reset gave 0x%08x", sim.apb.result().data));
+  }
+  sim.apb_write(kDmControl, kDmActive);
+  mesh.configure();
+  const size_t reads_before = sim.dram.reads_since_reset().size();
+  sim.wait(
+      [&] {
+        const auto &log = sim.dram.reads_since_reset();
+        for (size_t i = std::min(reads_before, log.size()); i < log.size(); ++i) {
+          if (fetches_line(log[i], program.image.entry)) return true;
+        }
+        return false;
+      },
+      20000, "the first fetch after the block reset");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, 0xB0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
+
+  const uint32_t code = mesh.finish(3000000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  check_traffic(sim, mesh, data);
+  return format("block reset at cycle %llu with %u AXI transactions in flight, cycles=%llu axi: %s",
+                static_cast<unsigned long long>(asserted), in_flight, static_cast<unsigned long long>(sim.env.cycle),
+                sim.dram.settings.describe().c_str());
+}
+
+// The last cluster stopped by its Q-channel while the others load from it
+
+std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 2000000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/mesh_stop"), false);
+  const Program &program = run.program;
+  const unsigned target = kBuild.clusters - 1;
+  const unsigned loaders = target * kBuild.cores;
+  const uint32_t records = program.symbol("stop_records");
+  auto total = [&](unsigned field) {
+    uint64_t sum = 0;
+    for (unsigned hart = 0; hart < loaders; ++hart) sum += sim.dram.read32(records + 16 * hart + 4 * field);
+    return sum;
+  };
+  run.boot(all_harts());
+
+  sim.wait([&] { return sim.dram.read32(program.symbol("stop_target_ready")) != 0; }, 400000,
+           "the target cluster's region");
+  sim.wait([&] { return total(0) >= 64 * loaders; }, 400000, "remote loads from every loader");
+  sim.run(500);
+
+  const uint64_t requested = sim.env.cycle;
+  sim.qchannel.request(target);
+  sim.wait([&] { return sim.qchannel.state(target) != QState::kRequest; }, 20000,
+           "a Q-channel answer with remote loads arriving");
+  if (sim.qchannel.state(target) != QState::kStopped) {
+    throw TestFailure(format("cluster %u answered %s with its cores asleep and remote loads arriving", target,
+                             qstate_name(sim.qchannel.state(target))));
+  }
+  const uint64_t accepted = sim.env.cycle - requested;
+  const uint64_t faults_before = total(1);
+  sim.run(3000);
+  const uint64_t faults_stopped = total(1) - faults_before;
+  if (faults_stopped == 0) throw TestFailure("no remote load faulted while the target cluster was stopped");
+
+  sim.qchannel.release(target);
+  sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  sim.wait([&] { return sim.dram.read32(program.symbol("stop_target_checked")) != 0; }, 400000,
+           "the target cluster's check of its region after the restart");
+  const uint64_t loads_after = total(0);
+  sim.wait([&] { return total(0) >= loads_after + 16 * loaders; }, 100000, "remote loads after the restart");
+  sim.dram.write32(program.symbol("stop_release"), 1);
+
+  const uint32_t code = run.finish(400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  if (total(2) != 0) throw TestFailure(format("%llu remote loads returned a wrong value", 
+                                              static_cast<unsigned long long>(total(2))));
+  const uint32_t boots = sim.dram.read32(program.symbol("stop_boots"));
+  if (boots != 2) throw TestFailure(format("cluster %u booted %u times, expected 2", target, boots));
+  return format("accepted %llu cycles after QREQn, %llu loads, %llu faults (%llu while stopped), cycles=%llu",
+                static_cast<unsigned long long>(accepted), static_cast<unsigned long long>(total(0)),
+                static_cast<unsigned long long>(total(1)), static_cast<unsigned long long>(faults_stopped),
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
+const RegisterTests registered({
+    {"mesh_traffic", false, test_mesh_traffic},
+    {"dma_queue", false, test_dma_queue},
+    {"mesh_vector", false, test_mesh_vector},
+    {"mesh_bank", false, test_mesh_bank},
+    {"reset_refill", false, test_reset_refill},
+    {"reset_ndmreset_traffic", false, test_reset_ndmreset_traffic},
+    {"reset_block_traffic", false, test_reset_block_traffic},
+    {"reset_qchannel_traffic", false, test_reset_qchannel_traffic},
+});
+
+}  // namespace
+
+}  // namespace fmh
