@@ -48,15 +48,6 @@ main:
   li t0, FM_DMA_PUSH
   lw s9, 0(t0)
   bltz s9, dma_refused
-  call dma_setup
-  la t1, bank_dma_word
-  li t0, FM_DMA_SRC
-  sw t1, 0(t0)
-  li t0, FM_DMA_DST
-  sw s6, 0(t0)
-  li t0, FM_DMA_PUSH
-  lw s10, 0(t0)
-  bltz s10, dma_refused
 2:
 
   # every lane of every core strides through bank 0
@@ -89,6 +80,21 @@ main:
   andi t0, s1, 1
   bnez t0, 4f
 3:
+  # core 0 pushes the write of the contended word halfway through its own
+  # increments, so that it lands in the middle of the race
+  bnez s1, 9f
+  li t0, INCREMENTS / 2
+  bne s7, t0, 9f
+  call dma_setup
+  la t1, bank_dma_word
+  li t0, FM_DMA_SRC
+  sw t1, 0(t0)
+  li t0, FM_DMA_DST
+  sw s6, 0(t0)
+  li t0, FM_DMA_PUSH
+  lw s10, 0(t0)
+  bltz s10, dma_refused
+9:
   li t1, 1
   amoadd.w t2, t1, (s6)
   addi t2, t2, 1
@@ -164,13 +170,13 @@ done:
   la t0, bank_copy
   add t1, s6, s5
   li t2, DMA_WORDS
-9:
+10:
   lw t3, 0(t1)
   sw t3, 0(t0)
   add t1, t1, s5
   addi t0, t0, 4
   addi t2, t2, -1
-  bnez t2, 9b
+  bnez t2, 10b
   lw t3, 0(s6)
   la t0, bank_final
   sw t3, 0(t0)
