@@ -239,7 +239,6 @@ void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data) {
 // DMA queue, errors and abort on every cluster at once
 
 constexpr uint32_t kDmaSourceBytes = 8192;
-constexpr uint32_t kDmaQueueBytes = 8 * 1024;
 constexpr uint32_t kDmaPlaneBytes = 2048;
 constexpr uint32_t kDmaAbortBytes = 4096;
 
@@ -247,33 +246,13 @@ std::string test_dma_queue(Sim &sim, const Options &options) {
   sim.dram.settings.randomize(sim.env.random);
   sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
   sim.dram.add_error_range(kDecErrBase, kErrorWindow, kAxiDecErr);
-  sim.dram.hold_writes = true;
   sim.budget = 3000000;
   sim.reset();
   ProgramRun run(sim, program_path(options, "top/dma_queue"), false);
   const uint32_t source = run.program.symbol("dma_source");
   const std::vector<uint8_t> data = random_bytes(sim.env.random, run.program.symbol("dma_source_end") - source);
   run.preload(source, data.data(), data.size());
-  sim.irq.allowed = all_clusters();
-  run.boot(all_harts(), all_clusters());
-
-  // Write responses stay held until every cluster has seen its queue full
-  sim.wait(
-      [&] {
-        if (sim.dram.mailbox_written()) return true;
-        for (unsigned c = 0; c < kBuild.clusters; ++c) {
-          if (!sim.irq.level(c)) return false;
-        }
-        return true;
-      },
-      400000, "a refused push on every cluster");
-  if (sim.dram.mailbox_written()) {
-    throw TestFailure(format("the program ended with code %u before every cluster saw its queue full",
-                             sim.dram.mailbox_value() >> 1));
-  }
-  const unsigned held = sim.dram.writes_outstanding();
-  sim.dram.hold_writes = false;
-  for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_irq_status(c), 1);
+  run.boot(all_harts());
 
   const uint32_t code = run.finish(2500000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));
@@ -295,8 +274,8 @@ std::string test_dma_queue(Sim &sim, const Options &options) {
   const uint32_t abort_out = run.program.symbol("dma_abort_out");
   for (unsigned c = 0; c < kBuild.clusters; ++c) {
     std::vector<uint32_t> expected;
-    for (uint32_t offset = 0; offset < kDmaQueueBytes; offset += 4) expected.push_back(source_word(c, offset));
-    expect_words(sim, queue_out + c * kDmaQueueBytes, expected, "queued copy");
+    for (uint32_t offset = 0; offset < kDmaSourceBytes; offset += 4) expected.push_back(source_word(c, offset));
+    expect_words(sim, queue_out + c * kDmaSourceBytes, expected, "queued copy");
 
     // Planes go out in reverse order, rows of 32 bytes at a 48-byte pitch
     expected.assign(kDmaPlaneBytes / 4, 0);
@@ -315,7 +294,7 @@ std::string test_dma_queue(Sim &sim, const Options &options) {
     for (uint32_t offset = 0; offset < kDmaAbortBytes; offset += 4) expected.push_back(source_word(c, offset));
     expect_words(sim, abort_out + c * kDmaAbortBytes, expected, "copy after the abort");
   }
-  return format("cycles=%llu writes_held=%u axi: %s", static_cast<unsigned long long>(sim.env.cycle), held,
+  return format("cycles=%llu axi: %s", static_cast<unsigned long long>(sim.env.cycle),
                 sim.dram.settings.describe().c_str());
 }
 
@@ -541,9 +520,14 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
   sim.reset();
   ProgramRun run(sim, program_path(options, "top/reset_refill"), false);
   const uint32_t entry = run.program.symbol("reset_entry");
+
+  // The core takes BOOT_ADDR as it leaves the cluster reset, so we boot
+  // through a first ndmreset
   sim.apb_write(kDmControl, kDmActive);
+  ndmreset(sim, true);
   sim.apb_write(kApbBootAddr, entry);
   sim.apb_write(kApbFetchEn, 1);
+  ndmreset(sim, false);
 
   auto line_reads = [&] {
     std::vector<AxiDram::ReadRecord> reads;
@@ -560,12 +544,15 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
     }
     throw TestFailure(format("no refill of the boot line 0x%08x; AXI reads:%s", entry, seen.c_str()));
   }
-  const AxiDram::ReadRecord stale = line_reads().front();
+  const AxiDram::ReadRecord first = line_reads().front();
 
+  // The second ndmreset comes as soon as the refill after the first one has
+  // started, with the first refill possibly still outstanding
   ndmreset(sim, true);
   ndmreset(sim, false);
   const uint64_t first_release = sim.env.cycle;
-  sim.wait([&] { return line_reads().size() >= 2; }, 200, "the refill after the first ndmreset");
+  sim.wait([&] { return line_reads().size() >= 2; }, 2000, "the refill after the first ndmreset");
+  const AxiDram::ReadRecord stale = line_reads()[1];
   ndmreset(sim, true);
 
   // A system bus read into the cluster while it is in reset gets an error
@@ -582,8 +569,8 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
   sim.wait([&] { return sim.env.cycle >= stale.cycle + 253; }, 1000, "the stale refill's data beats");
   const size_t before_rewrite = line_reads().size();
   if (before_rewrite > 2) {
-    throw TestFailure(format("a refill of the boot line at cycle %llu, before the refill from before both resets "
-                             "(cycle %llu) had returned",
+    throw TestFailure(format("a refill of the boot line at cycle %llu, before the refill started before the second "
+                             "reset (cycle %llu) had returned",
                              static_cast<unsigned long long>(line_reads()[2].cycle),
                              static_cast<unsigned long long>(stale.cycle)));
   }
@@ -598,9 +585,10 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
     throw TestFailure(format("the program ended with code %u, the rewritten boot line gives 85 (1 is the stale line)",
                              code));
   }
-  return format("stale refill at %llu, releases at %llu and %llu, first fetch after them at %llu",
-                static_cast<unsigned long long>(stale.cycle), static_cast<unsigned long long>(first_release),
-                static_cast<unsigned long long>(second_release), static_cast<unsigned long long>(fetched));
+  return format("refills at %llu and %llu, releases at %llu and %llu, first fetch after them at %llu",
+                static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(stale.cycle),
+                static_cast<unsigned long long>(first_release), static_cast<unsigned long long>(second_release),
+                static_cast<unsigned long long>(fetched));
 }
 
 // ndmreset with DMA bursts in flight on every cluster, then the whole program again

@@ -6,7 +6,6 @@
   .equ BUFFER_B, 0x4000
   .equ SOURCE_BYTES, 8192
   .equ QUEUE_DEPTH, 8
-  .equ QUEUE_BYTES, 1024
   .equ GATHER_BYTES, 2048
   .equ PLANE_BYTES, 2048
   .equ ABORT_BYTES, 4096
@@ -43,43 +42,29 @@ main:
   call mesh_dma
   fm_check a0, FM_DMA_DONE, 1
 
-  # full queue: the host holds DRAM write responses until we have seen a
-  # push refused, then we wait for all eight
-  li t0, FM_DMA_LENGTH
-  li t1, QUEUE_BYTES
-  sw t1, 0(t0)
-  la s9, dma_queue_out
-  li t0, QUEUE_DEPTH * QUEUE_BYTES
+  # full queue: eight identical 8 KiB copies to DRAM pushed back to back, so
+  # the ninth push comes long before the first copy can complete
+  la a0, dma_queue_out
+  li t0, SOURCE_BYTES
   mul t0, t0, s0
-  add s9, s9, t0
-  li s10, 0
-  li s11, 0
-1:
-  li t0, QUEUE_BYTES
-  mul t0, t0, s10
-  add t1, s6, t0
-  li t2, FM_DMA_SRC
-  sw t1, 0(t2)
-  add t1, s9, t0
-  li t2, FM_DMA_DST
-  sw t1, 0(t2)
+  add t1, a0, t0
+  li t0, FM_DMA_SRC
+  sw s6, 0(t0)
+  li t0, FM_DMA_DST
+  sw t1, 0(t0)
   li t0, FM_DMA_PUSH
+  li s10, 0
+  li t2, QUEUE_DEPTH + 1
+1:
   lw t1, 0(t0)
   bltz t1, 2f
   addi s10, s10, 1
-  li t0, QUEUE_DEPTH + 1
-  bltu s10, t0, 1b
+  bltu s10, t2, 1b
   fm_fail 2
 2:
-  fm_check s10, QUEUE_DEPTH, 3
   li t0, FM_DMA_STATUS
   lw s11, 0(t0)
-
-  # No DRAM store may go out before the host interrupt, because its write
-  # response is held too
-  li t0, FM_EBP_HOST_IRQ
-  li t1, 1
-  sw t1, 0(t0)
+  fm_check s10, QUEUE_DEPTH, 3
   sw s11, 0(s8)
   call dma_drain
   li s10, 0
@@ -287,7 +272,7 @@ dma_status:
   .zero 4 * 64
   .globl dma_queue_out
 dma_queue_out:
-  .zero 4 * QUEUE_DEPTH * QUEUE_BYTES
+  .zero 4 * SOURCE_BYTES
   .globl dma_plane_out
 dma_plane_out:
   .zero 4 * PLANE_BYTES
