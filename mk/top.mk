@@ -19,7 +19,8 @@ TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
 	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma
-TOP_TESTS_MESH :=
+TOP_TESTS_MESH := mesh_traffic dma_queue mesh_vector mesh_bank reset_refill reset_ndmreset_traffic reset_block_traffic \
+	reset_qchannel_traffic
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
 	counters_abstract
@@ -42,6 +43,8 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier powe
 	wfi_wake))
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target counters))
 TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
+TOP_MESH_PROGRAMS := mesh_traffic dma_queue mesh_vector mesh_bank mesh_stop
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -155,3 +158,13 @@ test-top-large: $(TOP_RESULTS_large)
 
 test-top-small: $(TOP_RESULTS_small)
 	$(call top_summary,top,$^)
+test-top-large: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
+	@rm -f $(TOP_BUILD)/top-large/cover.txt
+	$(call top_run,top,$(call top_jobs,top,large,$(TOP_TESTS_large)))
+
+test-top-small: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
+	@rm -f $(TOP_BUILD)/top-small/cover.txt
+	$(call top_run,top,$(call top_jobs,top,small,$(TOP_TESTS_small)))
+
+# The mesh, DMA and reset programs share their synchronization routines
+$(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS))): dv/tests/cases/top/mesh_common.inc
