@@ -417,6 +417,13 @@ Results
    * - ``make test-top``, seed 1
      - large 18 passed, 2 failed; small 14 passed, 1 failed
      - End-state comparison. The failures are the known issues below.
+   * - The 14 power tests, each run alone with the arguments of
+       ``make test-top``, seed 1
+     - large 11 passed, 3 failed; small 11 passed, 3 failed
+     - The failures are the known issues below. ``qchannel_vector`` and
+       ``qchannel_barrier_dma`` take 116 s and 131 s of CPU time on the
+       large build (11 s and 20 s on the small one), and every other power
+       test less than 10 s.
 
 Known issues
 ------------
