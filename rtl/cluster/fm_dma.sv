@@ -56,7 +56,7 @@ module fm_dma
   localparam int QUEUE = DMA_QUEUE_DEPTH;
   localparam int QUEUE_W = DMA_QUEUE_W;
 
-  // Descriptor queue
+  // Signals between the parts
   dma_desc_t desc;
   logic [QUEUE_W-1:0] issue_entry;
   logic issue_pending;
@@ -69,16 +69,17 @@ module fm_dma
   logic [QUEUE-1:0] error_set;
   dma_slot_t [SLOTS-1:0] slot;
   logic issue_alloc;
-  logic [SLOT_W-1:0] alloc_r;
+  logic [SLOT_W-1:0] alloc_slot;
   logic [SLOTS-1:0] read_done_r;
   logic [SLOTS-1:0] read_error_r;
   logic [SLOT_W-1:0] retire_r;
-  logic [SLOTS-1:0] requested_r;
+  logic [SLOTS-1:0] requested;
   logic stage_re;
   logic writer_start;
-  logic [SLOT_W-1:0] next_slot_r;
+  logic [SLOT_W-1:0] next_slot_index;
   logic write_pending;
 
+  // Descriptor queue
   fm_dma_queue #(
       .CORES(CORES)
   ) u_queue (
@@ -127,19 +128,19 @@ module fm_dma
       .o_issue_failed   (issue_failed),
       .o_slots          (slot),
       .o_alloc          (issue_alloc),
-      .o_alloc_slot     (alloc_r),
+      .o_alloc_slot     (alloc_slot),
       .o_slots_busy     (slots_busy),
       .i_retire         (retire),
       .i_row_released   (stage_re),
       .o_tcdm_slot_valid(tcdm_slot_valid),
       .o_tcdm_slot      (tcdm_slot),
       .i_tcdm_slot_pop  (tcdm_slot_pop),
-      .i_next_slot      (next_slot_r),
+      .i_next_slot      (next_slot_index),
       .i_write_pending  (write_pending),
       .i_writer_start   (writer_start),
       .i_read_done      (read_done_r),
       .i_read_error     (read_error_r),
-      .o_requested      (requested_r),
+      .o_requested      (requested),
       .o_ni_req_valid   (o_ni_req_valid),
       .o_ni_req         (o_ni_req),
       .i_ni_req_ready   (i_ni_req_ready)
@@ -202,14 +203,14 @@ module fm_dma
       .i_alloc          (issue_alloc),
       .i_read_done      (read_done_r),
       .i_read_error     (read_error_r),
-      .i_requested      (requested_r),
+      .i_requested      (requested),
       .i_stage_we       (stage_we),
       .i_stage_waddr    (stage_waddr),
       .o_stage_re       (stage_re),
       .o_stage_raddr    (stage_raddr),
       .i_stage_rdata    (stage_rdata),
       .o_writer_start   (writer_start),
-      .o_next_slot      (next_slot_r),
+      .o_next_slot      (next_slot_index),
       .o_write_pending  (write_pending),
       .o_dropped        (dropped),
       .o_write_slot     (write_slot_r),
@@ -230,7 +231,7 @@ module fm_dma
   dma_slot_t next_slot;
 
   assign tcdm_read_slot = slot[tcdm_slot];
-  assign next_slot = slot[next_slot_r];
+  assign next_slot = slot[next_slot_index];
 
   fm_dma_tcdm u_tcdm (
       .i_clk            (i_clk),
@@ -252,7 +253,7 @@ module fm_dma
       .o_row_err        (row_err),
       .i_write_job_valid(writer_start && next_slot.dst_local),
       .o_write_job_ready(tcdm_job_ready),
-      .i_write_slot     (next_slot_r),
+      .i_write_slot     (next_slot_index),
       .i_write_word     (next_slot.dst[31:2]),
       .i_write_rows     (next_slot.rows),
       .i_write_first    (next_slot.align),
@@ -317,10 +318,10 @@ module fm_dma
       write_done_r <= write_done_r | write_done_set;
 
       if (issue_alloc) begin
-        slot_used_r[alloc_r]  <= 1'b1;
-        read_done_r[alloc_r]  <= 1'b0;
-        read_error_r[alloc_r] <= 1'b0;
-        write_done_r[alloc_r] <= 1'b0;
+        slot_used_r[alloc_slot]  <= 1'b1;
+        read_done_r[alloc_slot]  <= 1'b0;
+        read_error_r[alloc_slot] <= 1'b0;
+        write_done_r[alloc_slot] <= 1'b0;
       end
       if (retire) begin
         slot_used_r[retire_r] <= 1'b0;
@@ -334,7 +335,7 @@ module fm_dma
       beat_count_r <= '0;
     end else begin
       if (ni_beat) beat_count_r[rsp_slot] <= beat_count_r[rsp_slot] + 1'b1;
-      if (issue_alloc) beat_count_r[alloc_r] <= '0;
+      if (issue_alloc) beat_count_r[alloc_slot] <= '0;
     end
   end
 

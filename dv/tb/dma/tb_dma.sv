@@ -589,7 +589,7 @@ module tb_dma;
   task automatic show_state();
     $display(
         "  writer %0d slot %0d next %0d pending %0d slots %0d issue_pending %0d active %b rows_free %0d stage %0d/%0d pend %0d",
-        u_dut.u_writer.writer_r, u_dut.u_writer.write_slot_r, u_dut.next_slot_r,
+        u_dut.u_writer.writer_r, u_dut.u_writer.write_slot_r, u_dut.next_slot_index,
         u_dut.u_writer.write_pending_r, u_dut.u_issuer.slots_in_use_r,
         u_dut.u_queue.issue_pending_r, u_dut.u_issuer.active_r, u_dut.u_issuer.rows_free_r,
         u_dut.u_writer.stage_slot_r, u_dut.u_writer.stage_row_r, u_dut.u_writer.stage_pending_r);
@@ -599,7 +599,7 @@ module tb_dma;
     $display(
         "  used %b read_done %b read_err %b write_done %b requested %b reads %0d writes %0d rsps %0d",
         u_dut.slot_used_r, u_dut.read_done_r, u_dut.read_error_r, u_dut.write_done_r,
-        u_dut.requested_r, reads.size(), writes.size(), write_rsps.size());
+        u_dut.requested, reads.size(), writes.size(), write_rsps.size());
     $display("  out count %0d local %b tcdm job valid %b active %b", u_dut.u_writer.out_count,
              u_dut.u_writer.out_row.local_dst, u_dut.u_tcdm.job_valid, u_dut.u_tcdm.wr_active_r);
     $display("  write slot %p pass %b drop %b neg %b rot %0d beats_sent %0d shifted %0d taken %0d",
