@@ -61,44 +61,44 @@ test: $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filt
 clean:
 	rm -rf $(BUILD)
 
-# The README's test command, run by continuous integration. The stages run
-# one after another, each on all $(JOBS) job slots, and -k lets every test of
-# a stage run to its result. Every stage target prints a closing line
-# "NAME: N passed, M failed", and a missing line counts as one failure.
+# The README's test command, run by continuous integration. All stages run
+# in one make on $(JOBS) job slots, with -k so that every test runs to its
+# result. The large elaboration is the longest single job, so it goes first
+# and the other stages share the remaining slots while it runs. Each stage
+# prints how long after the start it finished. Every target prints a closing
+# line "NAME: N passed, M failed", and a missing line counts as one failure.
 CI_LOG := $(BUILD)/ci
-CI_STAGES := lint elab test mutants
+CI_STAGES := elab lint test mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
 ci_results_mutants := mutants
 
+.PHONY: $(addprefix ci-,$(CI_STAGES))
+
 ci:
-	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); \
-	begin=$$(date +%s); status=0; passed=0; failed=0; \
-	for stage in $(CI_STAGES); do \
-	  start=$$(date +%s); \
-	  $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $$stage 2>&1 | tee $(CI_LOG)/$$stage.log; \
-	  stage_status=$${PIPESTATUS[0]}; \
-	  echo "$$stage $$(( $$(date +%s) - start ))" >> $(CI_LOG)/stages.txt; \
-	  if [ $$stage_status -ne 0 ]; then status=1; fi; \
+	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; \
+	$(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $(addprefix ci-,$(CI_STAGES)) 2>&1 \
+	  | tee $(CI_LOG)/ci.log; \
+	status=$${PIPESTATUS[0]}; passed=0; failed=0; \
+	for name in $(foreach stage,$(CI_STAGES),$(ci_results_$(stage))); do \
+	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/ci.log | tail -n 1); \
+	  if [ -z "$$line" ]; then echo "ci: $$name ended without its closing line"; status=1; \
+	    failed=$$((failed + 1)); continue; fi; \
+	  set -- $$line; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \
 	for stage in $(CI_STAGES); do \
-	  case $$stage in lint) names="$(ci_results_lint)" ;; elab) names="$(ci_results_elab)" ;; \
-	    test) names="$(ci_results_test)" ;; mutants) names="$(ci_results_mutants)" ;; esac; \
-	  for name in $$names; do \
-	    line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/$$stage.log | tail -n 1); \
-	    if [ -z "$$line" ]; then echo "ci: $$name ended without its closing line"; status=1; \
-	      failed=$$((failed + 1)); continue; fi; \
-	    set -- $$line; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
-	  done; \
+	  if [ -f $(CI_LOG)/$$stage.seconds ]; then seconds=$$(cat $(CI_LOG)/$$stage.seconds); \
+	    printf "ci: %-8s finished after %3d min %02d s\n" $$stage $$((seconds / 60)) $$((seconds % 60)); \
+	  else echo "ci: $$stage did not finish"; fi; \
 	done; \
-	while read stage seconds; do \
-	  printf "ci: %-8s %3d min %02d s\n" $$stage $$((seconds / 60)) $$((seconds % 60)); \
-	done < $(CI_LOG)/stages.txt; \
-	seconds=$$(( $$(date +%s) - begin )); \
+	seconds=$$(( $$(date +%s) - $$(cat $(CI_LOG)/begin) )); \
 	printf "ci: %-8s %3d min %02d s on %d jobs\n" total $$((seconds / 60)) $$((seconds % 60)) $(JOBS); \
 	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then echo "ci: a stage failed outside its counts"; failed=1; fi; \
 	echo "ci: $$passed passed, $$failed failed"; \
 	exit $$status
+
+$(addprefix ci-,$(CI_STAGES)): ci-%: %
+	@echo $$(( $$(date +%s) - $$(cat $(CI_LOG)/begin) )) > $(CI_LOG)/$*.seconds
 
 FORCE:

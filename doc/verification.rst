@@ -317,13 +317,15 @@ Known issues
 Continuous integration
 ----------------------
 
-``make ci`` is the test command of the README and of ``.ci/run``. It runs
-four stages one after another (lint, elab, test and mutants), each as one
-make with ``-k`` on ``JOBS`` job slots, and prints the wall time of every
-stage and of the whole run. Every target of a stage prints a closing line
-``NAME: N passed, M failed``. The run ends with the sum of these lines, for
-example ``ci: 212 passed, 3 failed``, and a target that ends without its
-line counts as one failure. The exit status is non-zero when any stage
+``make ci`` is the test command of the README and of ``.ci/run``. Its four
+stages (elab, lint, test and mutants) run in one make with ``-k`` on
+``JOBS`` job slots. The large elaboration is one single-threaded Yosys job
+and the longest of the run, so it starts first, and the other stages share
+the remaining slots while it runs. For every stage the run prints how long
+after the start it finished, and then the total. Every target prints a
+closing line ``NAME: N passed, M failed``. The run ends with the sum of
+these lines, for example ``ci: 212 passed, 3 failed``, and a target that
+ends without its line counts as one failure. The exit status is non-zero when any stage
 failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
 the sum but do not fail the run.
 
@@ -409,6 +411,11 @@ Nearly all of the time above is the C++ compile of the models, and the
 simulations take seconds. Compiling the unit models at ``-O0`` was tried on
 ``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
 1.3 s, so the models keep Verilator's default optimisation.
+
+The elaboration checks are unchanged. Checking only the flat design took
+``make elab-small`` from 108 s to 65 s of CPU, but the check of each module
+finds undriven nets behind outputs that the flat design drops, so both
+checks stay.
 
 The reworked ``make ci`` has not yet been timed on two cores, so the limit
 of 30 minutes on a two-core machine is not yet shown to be met.
