@@ -1,6 +1,8 @@
 # One-line RTL faults of the units whose own tests pass, from the committed table
 MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache
+ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
 MUTANT_IDS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list $(MUTANT_UNITS)))
+endif
 MUTANT_VERDICTS := $(patsubst %,$(BUILD)/mutants/%.verdict,$(MUTANT_IDS))
 
 # Each mutant is a job of its own. Its test runs in a copy of the tree with a
