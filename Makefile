@@ -37,6 +37,12 @@ all: lint elab test
 
 include $(sort $(wildcard mk/*.mk))
 
+# test-refmodel builds every program in a make of its own. The suites that
+# share some of those programs wait for it, so that no two makes write one file.
+ifndef REFMODEL_SW
+$(filter $(SW_ELFS),$(CORE_ELFS) $(TOP_PROGRAMS)): | $(REFMODEL_BUILD)/sw.status
+endif
+
 lint: $(addprefix lint-,$(BUILDS))
 
 # The closing lines of lint and elab are printed only when every step passed

@@ -26,9 +26,12 @@ $(REFMODEL_BUILD)/fm_model_run: dv/model/fm_model_main.cpp $(REFMODEL_BUILD)/lib
 
 # The suite runs even when some programs fail to build, so that the closing
 # count includes them. A missing compiler or QEMU is a failure.
-test-refmodel: refmodel
+$(REFMODEL_BUILD)/sw.status: FORCE
+	@mkdir -p $(@D)
+	-@$(MAKE) --no-print-directory sw REFMODEL_SW=1; echo $$? > $@
+
+test-refmodel: refmodel $(REFMODEL_BUILD)/sw.status
 	@rm -rf $(REFMODEL_BUILD)/tests
-	-@$(MAKE) --no-print-directory sw; echo $$? > $(REFMODEL_BUILD)/sw.status
 	$(PYTHON) dv/scripts/run_refmodel_tests.py $(REFMODEL_CASE_DIRS) --model $(REFMODEL_BUILD)/fm_model_run \
 		--sw $(SW_BUILD) --work $(REFMODEL_BUILD)/tests --jobs $(JOBS) \
 		--build-status $$(cat $(REFMODEL_BUILD)/sw.status)
