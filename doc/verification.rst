@@ -325,8 +325,8 @@ the remaining slots while it runs. For every stage the run prints how long
 after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
 these lines, for example ``ci: 212 passed, 3 failed``, and a target that
-ends without its line counts as one failure. The exit status is non-zero when any stage
-failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
+ends without its line counts as one failure. The exit status is non-zero
+when any stage failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
 the sum but do not fail the run.
 
 The time goes into C++ compiles of Verilator models, so the build is set up
@@ -411,6 +411,27 @@ Nearly all of the time above is the C++ compile of the models, and the
 simulations take seconds. Compiling the unit models at ``-O0`` was tried on
 ``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
 1.3 s, so the models keep Verilator's default optimisation.
+
+.. list-table:: After the rework, targets timed so far
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Make target
+     - Wall
+     - User CPU
+     - Note
+   * - ``make test-top-small JOBS=1``
+     - 82 min
+     - 415 s
+     - 566 s of system time, 15 tests
+   * - ``make test-icache test-router test-nlu JOBS=2``
+     - 199 s
+     - 193 s
+     -
+   * - ``make ci CI_STAGES=mutants MUTANT_UNITS=ebp JOBS=2``
+     - 115 s
+     - 112 s
+     - three mutants, empty cache
 
 The elaboration checks are unchanged. Checking only the flat design took
 ``make elab-small`` from 108 s to 65 s of CPU, but the check of each module
