@@ -55,8 +55,7 @@ elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy \
-		$(slang_param_$*); script syn/elab_checks.ys"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); script syn/elab_checks.ys"
 	@echo "elab-$*: 1 passed, 0 failed"
 
 # The longest suites go first, so that parallel jobs finish together
