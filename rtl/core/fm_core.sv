@@ -82,10 +82,12 @@ module fm_core
     // Events for the performance counters
     input logic i_perf_icache_miss,
     input logic i_perf_l0_miss,
+    input logic i_perf_vstall,
 
     // Power
     output logic o_sleeping,
     output logic o_busy,
+    output logic o_quiet,
 
     // Trace outputs for verification, which synthesis may leave unconnected
     output commit_trace_t o_trace_commit,
@@ -802,7 +804,7 @@ module fm_core
   assign retire_count = wb_retire && wb_fire;
   assign events = {
     wb_wfi_enter || lsu_wait_load,
-    wb_vector_stall || order_stall,
+    wb_vector_stall || order_stall || i_perf_vstall,
     vq_push,
     o_dmem_valid && !i_dmem_ready,
     i_perf_l0_miss,
@@ -876,6 +878,11 @@ module fm_core
   assign o_busy = ((run_r == RUN_ACTIVE) && !wb_sleeping) || (run_r == RUN_HALTING) || fetch_busy ||
                   lsu_outstanding || posted_pending || !vq_empty || !order_empty || dbg_done_r ||
                   trace_busy;
+
+  // Nothing in flight except blocking data accesses, and no request offered
+  assign o_quiet = !o_fetch_valid && !fetch_busy && !o_dmem_valid && !posted_pending && vq_empty &&
+                   !o_vq_valid && order_empty && !dbg_done_r && !trace_busy &&
+                   (run_r != RUN_HALTING);
 
   // ---------------------------------------------------------------------------
   // Trace
