@@ -30,5 +30,5 @@ test-$(1): $(CLUSTER_BUILD)/$(1)/Vtb_$(1)
 endef
 
 $(eval $(call cluster_unit_test,icache,rtl/icache/fm_icache.sv))
-$(eval $(call cluster_unit_test,ebp,rtl/cluster/fm_ebp.sv))
+$(eval $(call cluster_unit_test,ebp,rtl/cluster/fm_power.sv rtl/cluster/fm_ebp.sv dv/formal/fm_ebp_sva.sv))
 $(eval $(call cluster_unit_test,dma,rtl/cluster/fm_dma_tcdm.sv rtl/cluster/fm_dma.sv))

@@ -1,12 +1,13 @@
 # Barrier release and barrier events, unbounded (PDR)
 [options]
 mode prove
+multiclock on
 
 [engines]
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS --top fm_ebp_formal -G CHECK_QCHANNEL=0 fm_pkg.sv fm_clock_gate_formal.sv fm_ebp.sv fm_ebp_formal.sv
+read_slang -D SYNTHESIS --top fm_ebp_formal fm_pkg.sv fm_clock_gate_formal.sv fm_ebp.sv fm_ebp_formal.sv
 prep -top fm_ebp_formal
 
 [files]

@@ -1,14 +1,12 @@
-// Event unit of a four-core cluster, barrier and Q-channel checks
+// Event unit of a four-core cluster, barrier checks
 //
-// The barrier checks keep their own record of masks and arrivals, written
-// from the register accesses on the bus, and compare every release and every
-// barrier event bit with it. The Q-channel checks hold the SoC power
-// controller to the AMBA handshake and check the cluster side of it.
+// The checks keep their own record of masks and arrivals, written from the
+// register accesses on the bus, and compare every release and every barrier
+// event bit with it.
 module fm_ebp_formal
   import fm_pkg::*;
 #(
     parameter bit CHECK_BARRIER = 1'b1,
-    parameter bit CHECK_QCHANNEL = 1'b1,
     localparam int CORES = 4
 ) (
     input logic i_clk,
@@ -22,16 +20,12 @@ module fm_ebp_formal
     input logic [7:0] i_doorbell_set,
     input logic [CORES-1:0] i_bus_error,
     input logic i_ni_wake,
-    input logic [CORES-1:0] i_core_sleeping,
-    input logic [CORES-1:0] i_core_busy,
-    input logic [CORES-1:0] i_vector_busy,
-    input logic i_dma_busy,
-    input logic i_dma_queue_nonempty,
-    input logic i_ni_busy,
-    input logic i_icache_busy,
-    input logic i_tcdm_busy,
     input logic i_power_request,
-    input logic i_qreq_n
+    input logic [CORES-1:0] i_core_clk_en,
+    input logic [CORES-1:0] i_vector_clk_en,
+    input logic i_dma_clk_en,
+    input logic i_icache_clk_en,
+    input logic i_tcdm_clk_en
 );
 
   localparam logic [11:0] BAR_MASK_OFFSET = 12'h040;
@@ -42,55 +36,39 @@ module fm_ebp_formal
   dmem_rsp_t [CORES-1:0] reg_rsp;
   logic [CORES-1:0] core_irq;
   logic [31:0] host_irq_set;
-  logic [CORES-1:0] core_clk_en;
-  logic [CORES-1:0] vector_clk_en;
-  logic dma_clk_en;
-  logic icache_clk_en;
-  logic tcdm_clk_en;
-  logic qaccept_n;
-  logic qdeny;
+  logic [CORES-1:0] wait_pending;
+  logic [CORES-1:0] wake_cause;
   logic qactive;
-  logic cluster_rst_req;
 
   fm_ebp #(
       .CORES(CORES)
   ) u_ebp (
-      .i_clk               (i_clk),
-      .i_rst_n             (i_rst_n),
-      .i_cluster_rst_n     (i_cluster_rst_n),
-      .i_test_en           (i_test_en),
-      .i_cluster_id        (2'd0),
-      .i_reg_valid         (i_reg_valid),
-      .i_reg_req           (i_reg_req),
-      .o_reg_ready         (reg_ready),
-      .o_reg_rsp_valid     (reg_rsp_valid),
-      .o_reg_rsp           (reg_rsp),
-      .i_wait_cancel       (i_wait_cancel),
-      .i_dma_event         (i_dma_event),
-      .i_doorbell_set      (i_doorbell_set),
-      .i_bus_error         (i_bus_error),
-      .i_ni_wake           (i_ni_wake),
-      .o_core_irq          (core_irq),
-      .o_host_irq_set      (host_irq_set),
-      .i_core_sleeping     (i_core_sleeping),
-      .i_core_busy         (i_core_busy),
-      .i_vector_busy       (i_vector_busy),
-      .i_dma_busy          (i_dma_busy),
-      .i_dma_queue_nonempty(i_dma_queue_nonempty),
-      .i_ni_busy           (i_ni_busy),
-      .i_icache_busy       (i_icache_busy),
-      .i_tcdm_busy         (i_tcdm_busy),
-      .i_power_request     (i_power_request),
-      .o_core_clk_en       (core_clk_en),
-      .o_vector_clk_en     (vector_clk_en),
-      .o_dma_clk_en        (dma_clk_en),
-      .o_icache_clk_en     (icache_clk_en),
-      .o_tcdm_clk_en       (tcdm_clk_en),
-      .i_qreq_n            (i_qreq_n),
-      .o_qaccept_n         (qaccept_n),
-      .o_qdeny             (qdeny),
-      .o_qactive           (qactive),
-      .o_cluster_rst_req   (cluster_rst_req)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cluster_rst_n(i_cluster_rst_n),
+      .i_test_en      (i_test_en),
+      .i_cluster_id   (2'd0),
+      .i_reg_valid    (i_reg_valid),
+      .i_reg_req      (i_reg_req),
+      .o_reg_ready    (reg_ready),
+      .o_reg_rsp_valid(reg_rsp_valid),
+      .o_reg_rsp      (reg_rsp),
+      .i_wait_cancel  (i_wait_cancel),
+      .i_dma_event    (i_dma_event),
+      .i_doorbell_set (i_doorbell_set),
+      .i_bus_error    (i_bus_error),
+      .i_ni_wake      (i_ni_wake),
+      .o_core_irq     (core_irq),
+      .o_host_irq_set (host_irq_set),
+      .o_wait_pending (wait_pending),
+      .o_wake_cause   (wake_cause),
+      .i_power_request(i_power_request),
+      .o_qactive      (qactive),
+      .i_core_clk_en  (i_core_clk_en),
+      .i_vector_clk_en(i_vector_clk_en),
+      .i_dma_clk_en   (i_dma_clk_en),
+      .i_icache_clk_en(i_icache_clk_en),
+      .i_tcdm_clk_en  (i_tcdm_clk_en)
   );
 
   // Reset seen
@@ -217,62 +195,6 @@ module fm_ebp_formal
       assert property (@(posedge i_clk) !reset_seen_r || !i_cluster_rst_n || !wake_due_2_r[core] ||
                        rsp_valid_r[core] || (reg_rsp_valid[core] && !reg_rsp[core].cancelled));
     end
-  end
-
-  // AMBA Q-channel
-  if (CHECK_QCHANNEL) begin : g_qchannel
-    logic qreq_n_r;
-    logic qaccept_n_r;
-    logic qdeny_r;
-    logic drain_seen_r;
-    logic past_valid_r = 1'b0;
-
-    always_ff @(posedge i_clk) begin
-      qreq_n_r <= i_qreq_n;
-      qaccept_n_r <= qaccept_n;
-      qdeny_r <= qdeny;
-      // The DMA, its queue and the NI were idle, with no power request, in
-      // some cycle since QREQn fell
-      if (!i_rst_n || i_qreq_n) drain_seen_r <= 1'b0;
-      else if (!i_dma_busy && !i_dma_queue_nonempty && !i_ni_busy && !i_power_request) begin
-        drain_seen_r <= 1'b1;
-      end
-      past_valid_r <= reset_seen_r && i_rst_n;
-    end
-
-    // Controller rules
-    a_qreq_held_in_reset :
-    assume property (@(posedge i_clk) i_rst_n || i_qreq_n);
-
-    a_qreq_falls_from_run :
-    assume property (@(posedge i_clk) !past_valid_r || i_qreq_n || !qreq_n_r ||
-                     (qaccept_n_r && !qdeny_r));
-
-    a_qreq_rises_after_answer :
-    assume property (@(posedge i_clk) !past_valid_r || !i_qreq_n || qreq_n_r ||
-                     !qaccept_n_r || qdeny_r);
-
-    // Cluster rules
-    a_accept_after_request :
-    assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || !qreq_n_r);
-
-    a_accept_until_release :
-    assert property (@(posedge i_clk) !past_valid_r || !qaccept_n || qaccept_n_r || qreq_n_r);
-
-    a_deny_after_request :
-    assert property (@(posedge i_clk) !past_valid_r || !qdeny || qdeny_r || !qreq_n_r);
-
-    a_deny_until_release :
-    assert property (@(posedge i_clk) !past_valid_r || qdeny || !qdeny_r || qreq_n_r);
-
-    a_accept_or_deny :
-    assert property (@(posedge i_clk) !reset_seen_r || !i_rst_n || qaccept_n || !qdeny);
-
-    a_stopped_in_reset :
-    assert property (@(posedge i_clk) !reset_seen_r || !i_rst_n || qaccept_n || cluster_rst_req);
-
-    a_accept_drained :
-    assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || drain_seen_r);
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// Barrier and Q-channel checks for simulation, bound into the event unit
+// Barrier checks for simulation, bound into the event unit
 module fm_ebp_sva
   import fm_pkg::*;
 #(
@@ -12,14 +12,6 @@ module fm_ebp_sva
     input logic o_reg_ready,
     input logic [CORES-1:0] o_reg_rsp_valid,
     input dmem_rsp_t [CORES-1:0] o_reg_rsp,
-    input logic i_dma_busy,
-    input logic i_dma_queue_nonempty,
-    input logic i_ni_busy,
-    input logic i_power_request,
-    input logic i_qreq_n,
-    input logic o_qaccept_n,
-    input logic o_qdeny,
-    input logic o_cluster_rst_req,
     input logic [NUM_BARRIERS-1:0] bar_release,
     input logic [CORES-1:0][EVT_W-1:0] status_r,
     input logic [CORES-1:0][EVT_W-1:0] mask_r,
@@ -119,50 +111,6 @@ module fm_ebp_sva
         (o_reg_rsp_valid[core] && !o_reg_rsp[core].cancelled));
   end
 
-  // Q-channel, controller side
-  a_qreq_held_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> i_qreq_n);
-
-  a_qreq_falls_from_run :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      i_qreq_n
-  ) |-> $past(
-      o_qaccept_n && !o_qdeny
-  ));
-
-  a_qreq_rises_after_answer :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      i_qreq_n
-  ) |-> $past(
-      !o_qaccept_n || o_qdeny
-  ));
-
-  // Q-channel, cluster side
-  a_accept_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_qaccept_n) |-> $past(!i_qreq_n));
-
-  a_accept_until_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_qaccept_n) |-> $past(i_qreq_n));
-
-  a_deny_after_request :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_qdeny) |-> $past(!i_qreq_n));
-
-  a_deny_until_release :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_qdeny) |-> $past(i_qreq_n));
-
-  a_accept_or_deny :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_qaccept_n |-> !o_qdeny);
-
-  a_stopped_in_reset :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_qaccept_n |-> o_cluster_rst_req);
-
-  a_accept_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $fell(
-      o_qaccept_n
-  ) |-> $past(
-      !i_dma_busy && !i_dma_queue_nonempty && !i_ni_busy && !i_power_request
-  ));
-
 endmodule
 
 bind fm_ebp fm_ebp_sva #(
@@ -176,14 +124,6 @@ bind fm_ebp fm_ebp_sva #(
     .o_reg_ready         (o_reg_ready),
     .o_reg_rsp_valid     (o_reg_rsp_valid),
     .o_reg_rsp           (o_reg_rsp),
-    .i_dma_busy          (i_dma_busy),
-    .i_dma_queue_nonempty(i_dma_queue_nonempty),
-    .i_ni_busy           (i_ni_busy),
-    .i_power_request     (i_power_request),
-    .i_qreq_n            (i_qreq_n),
-    .o_qaccept_n         (o_qaccept_n),
-    .o_qdeny             (o_qdeny),
-    .o_cluster_rst_req   (o_cluster_rst_req),
     .bar_release         (bar_release),
     .status_r            (status_r),
     .mask_r              (mask_r),

@@ -4,6 +4,7 @@ fm_tcdm.sv
 fm_dma_tcdm.sv
 fm_dma.sv
 fm_ebp.sv
+fm_power.sv
 fm_ni_requester.sv
 fm_ni_server.sv
 fm_ni.sv

@@ -1,11 +1,12 @@
 // One cluster: cores with their vector units, shared memory, instruction
-// cache, DMA, event unit and network interface
+// cache, DMA, event unit, power controller and network interface
 //
 // The shared-memory ports are numbered per core (scalar port, then one per
 // lane), then the four DMA ports, then the four network-interface ports.
-// Everything except the network interface and the always-on part of the
-// event unit sits on the cluster reset, which the network interface holds
-// until every response to a request from before a reset has come back.
+// Everything except the network interface, the event unit and the power
+// controller runs on a gated clock and sits on the cluster reset, which the
+// network interface holds until every response to a request from before a
+// reset has come back.
 module fm_cluster
   import fm_pkg::*;
 #(
@@ -125,8 +126,27 @@ module fm_cluster
   logic         [CORES-1:0]       core_irq;
   logic         [CORES-1:0]       core_sleeping;
   logic         [CORES-1:0]       core_busy;
+  logic         [CORES-1:0]       core_quiet;
+  logic         [CORES-1:0]       core_halted;
+  logic         [CORES-1:0]       core_event;
   logic         [CORES-1:0]       vector_idle;
+  logic         [CORES-1:0]       vector_vq_valid;
   logic         [CORES-1:0]       demux_busy;
+  logic         [CORES-1:0]       demux_posted_idle;
+
+  // Clock enables and gated clocks
+  logic         [CORES-1:0]       core_clk_en;
+  logic         [CORES-1:0]       vector_clk_en;
+  logic                           dma_clk_en;
+  logic                           icache_clk_en;
+  logic                           tcdm_clk_en;
+  logic                           periph_clk_en;
+  logic         [CORES-1:0]       core_clk;
+  logic         [CORES-1:0]       vector_clk;
+  logic                           dma_clk;
+  logic                           icache_clk;
+  logic                           tcdm_clk;
+  logic                           periph_clk;
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
     localparam int SCALAR_PORT = core * CORE_PORTS;
@@ -152,6 +172,23 @@ module fm_cluster
     store_trace_t                    trace_store;
     store_trace_t  [LANES-1:0]       trace_vstore;
     logic                            perf_vstall;
+    logic                            quiet;
+    logic                            busy;
+    logic                            demux_quiet;
+
+    fm_clock_gate u_core_gate (
+        .i_clk    (i_clk),
+        .i_en     (core_clk_en[core]),
+        .i_test_en(i_test_en),
+        .o_clk    (core_clk[core])
+    );
+
+    fm_clock_gate u_vector_gate (
+        .i_clk    (i_clk),
+        .i_en     (vector_clk_en[core]),
+        .i_test_en(i_test_en),
+        .o_clk    (vector_clk[core])
+    );
 
     fm_core #(
         .CLUSTERS  (CLUSTERS),
@@ -159,7 +196,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES),
         .LANES     (LANES)
     ) u_core (
-        .i_clk                 (i_clk),
+        .i_clk                 (core_clk[core]),
         .i_rst_n               (cluster_rst_n),
         .i_hart_id             (32'(i_cluster_id) * 32'(CORES) + 32'(core)),
         .i_cluster_id          (i_cluster_id),
@@ -206,8 +243,10 @@ module fm_cluster
         .o_dbg_reg_err         (o_dbg_reg_err[core]),
         .i_perf_icache_miss    (perf_icache_miss[core]),
         .i_perf_l0_miss        (perf_l0_miss[core]),
+        .i_perf_vstall         (perf_vstall),
         .o_sleeping            (core_sleeping[core]),
-        .o_busy                (core_busy[core]),
+        .o_busy                (busy),
+        .o_quiet               (quiet),
         .o_trace_commit        (trace_commit),
         .o_trace_store         (trace_store)
     );
@@ -217,7 +256,7 @@ module fm_cluster
         .TCDM_BYTES(TCDM_BYTES),
         .L2_BYTES  (L2_BYTES)
     ) u_demux (
-        .i_clk             (i_clk),
+        .i_clk             (core_clk[core]),
         .i_rst_n           (cluster_rst_n),
         .i_cluster_id      (i_cluster_id),
         .i_core_id         (2'(core)),
@@ -243,7 +282,8 @@ module fm_cluster
         .i_ni_req_ready    (core_ni_req_ready[core]),
         .i_ni_rsp_valid    (core_ni_rsp_valid[core]),
         .i_ni_rsp          (core_ni_rsp[core]),
-        .o_busy            (demux_busy[core])
+        .o_busy            (demux_busy[core]),
+        .o_posted_idle     (demux_posted_idle[core])
     );
 
     fm_vector #(
@@ -252,7 +292,7 @@ module fm_cluster
         .TCDM_BYTES(TCDM_BYTES),
         .L2_BYTES  (L2_BYTES)
     ) u_vector (
-        .i_clk                 (i_clk),
+        .i_clk                 (vector_clk[core]),
         .i_rst_n               (cluster_rst_n),
         .i_cluster_id          (i_cluster_id),
         .i_core_id             (2'(core)),
@@ -282,9 +322,39 @@ module fm_cluster
         .o_trace_vstore        (trace_vstore)
     );
 
-    // Verification traces and the stall event stay inside the cluster
+    // Power state seen by the controller. A request the core offers counts as
+    // work, because its target may take it in any cycle.
+    assign core_busy[core] = busy || demux_busy[core] || fetch_valid[core] || dmem_valid || vq_valid;
+    assign demux_quiet = demux_posted_idle[core];
+    assign core_quiet[core] = quiet && demux_quiet && vector_idle[core];
+    assign core_halted[core] = o_debug_halted[core];
+    assign vector_vq_valid[core] = vq_valid;
+
+    // Anything that arrives at the core without a handshake opens its gate
+    assign core_event[core] = dmem_rsp_valid || fetch_rsp_valid[core] || posted_ack ||
+        vdone_valid || vmem_retire || perf_icache_miss[core] || perf_l0_miss[core] ||
+        perf_vstall || i_dbg_reg_valid[core] || i_debug_resume_req[core];
+
+    // Verification traces stay inside the cluster
     logic unused_core;
-    assign unused_core = ^{trace_commit, trace_store, trace_vstore, perf_vstall};
+    assign unused_core = ^{trace_commit, trace_store, trace_vstore};
+
+`ifndef SYNTHESIS
+    // A gated core or vector unit has nothing arriving and nothing offered
+    property p_core_gated_idle;
+      @(posedge i_clk) disable iff (!cluster_rst_n)
+          !core_clk_en[core] |-> !core_event[core] && !fetch_valid[core] && !dmem_valid &&
+          !vq_valid && !fetch_kill[core] && !fence_i[core];
+    endproperty
+    assert property (p_core_gated_idle);
+
+    property p_vector_gated_idle;
+      @(posedge i_clk) disable iff (!cluster_rst_n)
+          !vector_clk_en[core] |-> vector_idle[core] && !vq_valid &&
+          (tcdm_rsp_valid[LANE_PORT+:LANES] == '0) && !vlsu_ni_rsp_valid[core];
+    endproperty
+    assert property (p_vector_gated_idle);
+`endif
   end
 
   // Shared memory
@@ -294,7 +364,7 @@ module fm_cluster
       .BANK_WORDS(BANK_WORDS),
       .HARTS     (CORES)
   ) u_tcdm (
-      .i_clk      (i_clk),
+      .i_clk      (tcdm_clk),
       .i_rst_n    (cluster_rst_n),
       .i_req_valid(tcdm_req_valid),
       .i_req      (tcdm_req),
@@ -318,7 +388,7 @@ module fm_cluster
       .CORES   (CORES),
       .L2_BYTES(L2_BYTES)
   ) u_icache (
-      .i_clk             (i_clk),
+      .i_clk             (icache_clk),
       .i_rst_n           (cluster_rst_n),
       .i_fetch_valid     (fetch_valid),
       .i_fetch_addr      (fetch_addr),
@@ -350,11 +420,12 @@ module fm_cluster
   logic                    dma_reg_ready;
   logic                    dma_reg_rsp_valid;
   dmem_rsp_t               dma_reg_rsp;
+  logic                    periph_busy;
 
   fm_cluster_periph #(
       .CORES(CORES)
   ) u_periph (
-      .i_clk          (i_clk),
+      .i_clk          (periph_clk),
       .i_rst_n        (cluster_rst_n),
       .i_req_valid    (periph_req_valid),
       .i_req          (periph_req),
@@ -372,7 +443,8 @@ module fm_cluster
       .i_dma_rsp_valid(dma_reg_rsp_valid),
       .i_dma_rsp      (dma_reg_rsp),
       .o_icache_flush (icache_flush),
-      .i_icache_miss  (perf_icache_miss)
+      .i_icache_miss  (perf_icache_miss),
+      .o_busy         (periph_busy)
   );
 
   // DMA
@@ -394,7 +466,7 @@ module fm_cluster
       .TCDM_BYTES(TCDM_BYTES),
       .L2_BYTES  (L2_BYTES)
   ) u_dma (
-      .i_clk           (i_clk),
+      .i_clk           (dma_clk),
       .i_rst_n         (cluster_rst_n),
       .i_cluster_id    (i_cluster_id),
       .i_reg_valid     (dma_reg_valid),
@@ -475,56 +547,167 @@ module fm_cluster
       .o_reset_hold      (reset_hold)
   );
 
-  // Event, barrier and power unit
-  logic [CORES-1:0] core_clk_en;
-  logic [CORES-1:0] vector_clk_en;
-  logic             dma_clk_en;
-  logic             icache_clk_en;
-  logic             tcdm_clk_en;
+  // Event, barrier and power unit, on the ungated clock
+  logic [CORES-1:0] wait_pending;
+  logic [CORES-1:0] wake_cause;
 
   fm_ebp #(
       .CORES(CORES)
   ) u_ebp (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cluster_rst_n(cluster_rst_n),
+      .i_test_en      (i_test_en),
+      .i_cluster_id   (i_cluster_id),
+      .i_reg_valid    (ebp_valid),
+      .i_reg_req      (ebp_req),
+      .o_reg_ready    (ebp_ready),
+      .o_reg_rsp_valid(ebp_rsp_valid),
+      .o_reg_rsp      (ebp_rsp),
+      .i_wait_cancel  (wait_cancel),
+      .i_dma_event    (dma_done_event),
+      .i_doorbell_set (i_doorbell_set),
+      .i_bus_error    (posted_err),
+      .i_ni_wake      (ni_wake),
+      .o_core_irq     (core_irq),
+      .o_host_irq_set (o_host_irq_set),
+      .o_wait_pending (wait_pending),
+      .o_wake_cause   (wake_cause),
+      .i_power_request(i_power_request),
+      .o_qactive      (o_qactive),
+      .i_core_clk_en  (core_clk_en),
+      .i_vector_clk_en(vector_clk_en),
+      .i_dma_clk_en   (dma_clk_en),
+      .i_icache_clk_en(icache_clk_en),
+      .i_tcdm_clk_en  (tcdm_clk_en)
+  );
+
+  // Work waiting at the inputs of the shared units. These terms reach the
+  // clock-gate enables without a register, so they share the cycle with the
+  // requesters' own valid logic and must settle before the next rising edge.
+  logic dma_request;
+  logic icache_request;
+  logic tcdm_request;
+  logic periph_request;
+
+  assign dma_request = dma_reg_valid || dma_ni_rsp_valid || dma_done_event ||
+      (tcdm_rsp_valid[DMA_PORT+:4] != '0);
+  assign icache_request = (fetch_valid != '0) || (fetch_kill != '0) || (fence_i != '0) ||
+      icache_flush || refill_rsp_valid || (perf_icache_miss != '0) || (perf_l0_miss != '0);
+  assign tcdm_request = (tcdm_req_valid != '0);
+  assign periph_request = (periph_req_valid != '0) || (perf_icache_miss != '0) ||
+      dma_reg_rsp_valid;
+
+  // Power controller: Q-channel, cluster reset and clock enables
+  logic clocks_stopped;
+
+  fm_power #(
+      .CORES(CORES)
+  ) u_power (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_cluster_rst_n     (cluster_rst_n),
-      .i_test_en           (i_test_en),
-      .i_cluster_id        (i_cluster_id),
-      .i_reg_valid         (ebp_valid),
-      .i_reg_req           (ebp_req),
-      .o_reg_ready         (ebp_ready),
-      .o_reg_rsp_valid     (ebp_rsp_valid),
-      .o_reg_rsp           (ebp_rsp),
-      .i_wait_cancel       (wait_cancel),
-      .i_dma_event         (dma_done_event),
-      .i_doorbell_set      (i_doorbell_set),
-      .i_bus_error         (posted_err),
-      .i_ni_wake           (ni_wake),
-      .o_core_irq          (core_irq),
-      .o_host_irq_set      (o_host_irq_set),
+      .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
-      .i_core_busy         (core_busy | demux_busy),
-      .i_vector_busy       (~vector_idle),
+      .i_core_waiting      (wait_pending),
+      .i_core_quiet        (core_quiet),
+      .i_core_halted       (core_halted),
+      .i_core_irq          (core_irq),
+      .i_core_rsp_valid    (core_event),
+      .i_event_pending     (wake_cause),
+      .i_wait_cancel       (wait_cancel),
+      .i_posted_err        (posted_err),
+      .i_fetch_enable      (i_fetch_enable),
+      .i_debug_halt_req    (i_debug_halt_req),
+      .i_debug_resume_req  (i_debug_resume_req),
+      .i_dbg_reg_valid     (i_dbg_reg_valid),
+      .i_vector_idle       (vector_idle),
+      .i_vq_valid          (vector_vq_valid),
       .i_dma_busy          (dma_busy),
       .i_dma_queue_nonempty(dma_queue_nonempty),
-      .i_ni_busy           (ni_busy || ni_outstanding),
+      .i_dma_request       (dma_request),
       .i_icache_busy       (icache_busy),
+      .i_icache_request    (icache_request),
       .i_tcdm_busy         (tcdm_busy),
+      .i_tcdm_request      (tcdm_request),
+      .i_periph_busy       (periph_busy),
+      .i_periph_request    (periph_request),
+      .i_ni_busy           (ni_busy || ni_outstanding),
       .i_power_request     (i_power_request),
       .o_core_clk_en       (core_clk_en),
       .o_vector_clk_en     (vector_clk_en),
       .o_dma_clk_en        (dma_clk_en),
       .o_icache_clk_en     (icache_clk_en),
       .o_tcdm_clk_en       (tcdm_clk_en),
+      .o_periph_clk_en     (periph_clk_en),
       .i_qreq_n            (i_qreq_n),
       .o_qaccept_n         (o_qaccept_n),
       .o_qdeny             (o_qdeny),
-      .o_qactive           (o_qactive),
-      .o_cluster_rst_req   (cluster_rst_req)
+      .o_cluster_rst_req   (cluster_rst_req),
+      .o_clocks_stopped    (clocks_stopped)
   );
 
-  // Clock enables are computed but not yet applied to clock gates
-  logic unused_enables;
-  assign unused_enables = ^{core_clk_en, vector_clk_en, dma_clk_en, icache_clk_en, tcdm_clk_en};
+  // Shared-unit clock gates
+  fm_clock_gate u_dma_gate (
+      .i_clk    (i_clk),
+      .i_en     (dma_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (dma_clk)
+  );
+
+  fm_clock_gate u_icache_gate (
+      .i_clk    (i_clk),
+      .i_en     (icache_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (icache_clk)
+  );
+
+  fm_clock_gate u_tcdm_gate (
+      .i_clk    (i_clk),
+      .i_en     (tcdm_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (tcdm_clk)
+  );
+
+  fm_clock_gate u_periph_gate (
+      .i_clk    (i_clk),
+      .i_en     (periph_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (periph_clk)
+  );
+
+  logic unused_power;
+  assign unused_power = clocks_stopped;
+
+`ifndef SYNTHESIS
+  // A gated shared unit has no work and nothing waiting at its inputs
+  property p_dma_gated_idle;
+    @(posedge i_clk) disable iff (!cluster_rst_n) !dma_clk_en |-> !dma_busy && !dma_request;
+  endproperty
+  assert property (p_dma_gated_idle);
+
+  property p_icache_gated_idle;
+    @(posedge i_clk) disable iff (!cluster_rst_n) !icache_clk_en |-> !icache_busy && !icache_request;
+  endproperty
+  assert property (p_icache_gated_idle);
+
+  property p_tcdm_gated_idle;
+    @(posedge i_clk) disable iff (!cluster_rst_n) !tcdm_clk_en |-> !tcdm_busy && !tcdm_request;
+  endproperty
+  assert property (p_tcdm_gated_idle);
+
+  property p_periph_gated_idle;
+    @(posedge i_clk) disable iff (!cluster_rst_n) !periph_clk_en |-> !periph_busy && !periph_request;
+  endproperty
+  assert property (p_periph_gated_idle);
+
+  // Enables are forced on through a cluster reset until the clocks stop
+  property p_reset_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !cluster_rst_n && !clocks_stopped |-> (core_clk_en == '1) && (vector_clk_en == '1) &&
+        dma_clk_en && icache_clk_en && tcdm_clk_en && periph_clk_en;
+  endproperty
+  assert property (p_reset_clocked);
+`endif
 
 endmodule

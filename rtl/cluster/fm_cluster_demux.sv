@@ -49,7 +49,8 @@ module fm_cluster_demux
     input  logic         i_ni_rsp_valid,
     input  ni_word_rsp_t i_ni_rsp,
 
-    output logic o_busy
+    output logic o_busy,
+    output logic o_posted_idle
 );
 
   localparam int MAX_OUTSTANDING = 3;
@@ -193,6 +194,7 @@ module fm_cluster_demux
   end
 
   assign o_busy = (outstanding_r != '0) || (posted_count_r != '0);
+  assign o_posted_idle = (posted_count_r == '0) && !posted_rsp_r;
 
 `ifndef SYNTHESIS
   // Only the target of the outstanding requests may answer

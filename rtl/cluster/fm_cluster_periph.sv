@@ -37,7 +37,9 @@ module fm_cluster_periph
 
     // Instruction cache control
     output logic             o_icache_flush,
-    input  logic [CORES-1:0] i_icache_miss
+    input  logic [CORES-1:0] i_icache_miss,
+
+    output logic o_busy
 );
 
   localparam int CORE_W = (CORES > 1) ? $clog2(CORES) : 1;
@@ -147,6 +149,8 @@ module fm_cluster_periph
 
   logic unused_dma_cores;
   assign unused_dma_cores = ^{dma_cores_ready, dma_cores_count};
+
+  assign o_busy = local_rsp_valid_r || o_icache_flush || dma_core_valid;
 
   // Responses
   always_comb begin

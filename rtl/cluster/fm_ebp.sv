@@ -3,11 +3,10 @@
 // Cores reach the unit through the peripheral bus. Barrier arrivals, DMA
 // completions, doorbells, software events and posted-store errors set sticky
 // per-core event bits, and a wait load stays pending until its core's status
-// AND mask is nonzero or the core cancels it. The doorbell register, the
-// Q-channel and QACTIVE sit on the block reset, everything else on the
-// cluster reset. A Q-channel request is denied at once while any core is
-// awake or has a wake cause, and is otherwise accepted once the cluster has
-// drained, after the cluster reset has been held for STOP_RESET_CYCLES.
+// AND mask is nonzero or the core cancels it. The doorbells and QACTIVE sit
+// on the block reset and everything else on the cluster reset. We tell the
+// power controller which cores wait and which have a wake cause, and count
+// each unit's enabled cycles on that unit's own gated clock.
 module fm_ebp
   import fm_pkg::*;
 #(
@@ -38,34 +37,21 @@ module fm_ebp
     output logic [CORES-1:0] o_core_irq,
     output logic [     31:0] o_host_irq_set,
 
-    // Power state of the units
-    input logic [CORES-1:0] i_core_sleeping,
-    input logic [CORES-1:0] i_core_busy,
-    input logic [CORES-1:0] i_vector_busy,
-    input logic             i_dma_busy,
-    input logic             i_dma_queue_nonempty,
-    input logic             i_ni_busy,
-    input logic             i_icache_busy,
-    input logic             i_tcdm_busy,
-    input logic             i_power_request,
+    // Power controller
+    output logic [CORES-1:0] o_wait_pending,
+    output logic [CORES-1:0] o_wake_cause,
+    input  logic             i_power_request,
+    output logic             o_qactive,
 
-    // Clock enables
-    output logic [CORES-1:0] o_core_clk_en,
-    output logic [CORES-1:0] o_vector_clk_en,
-    output logic             o_dma_clk_en,
-    output logic             o_icache_clk_en,
-    output logic             o_tcdm_clk_en,
-
-    // Q-channel and cluster reset
-    input  logic i_qreq_n,
-    output logic o_qaccept_n,
-    output logic o_qdeny,
-    output logic o_qactive,
-    output logic o_cluster_rst_req
+    // Clock enables, for the activity counters
+    input logic [CORES-1:0] i_core_clk_en,
+    input logic [CORES-1:0] i_vector_clk_en,
+    input logic             i_dma_clk_en,
+    input logic             i_icache_clk_en,
+    input logic             i_tcdm_clk_en
 );
 
   localparam int ACTIVITY_UNITS = 2 * MAX_CORES + 3;
-  localparam int STOP_RESET_CYCLES = 4;
   localparam int ACTIVITY_DMA = 2 * MAX_CORES;
   localparam int ACTIVITY_ICACHE = 2 * MAX_CORES + 1;
 
@@ -81,14 +67,6 @@ module fm_ebp
   localparam logic [11:0] REG_HOST_IRQ = 12'h080;
   localparam logic [11:0] REG_DOORBELL = 12'h084;
   localparam logic [11:0] REG_ACTIVITY = 12'h100;
-
-  typedef enum logic [2:0] {
-    Q_RUN,
-    Q_REQUEST,
-    Q_RESET,
-    Q_STOPPED,
-    Q_DENIED
-  } qstate_e;
 
   typedef logic [EVT_W-1:0] events_t;
 
@@ -141,15 +119,10 @@ module fm_ebp
   // The bus never waits, except while the cluster is in reset
   assign o_reg_ready = i_cluster_rst_n;
 
-  // Always-on state: doorbells, Q-channel, QACTIVE
+  // Always-on state: doorbells and QACTIVE
   logic [7:0] doorbell_r;
   logic [7:0] doorbell_nxt;
-  qstate_e qstate_r;
-  qstate_e qstate_nxt;
-  logic [$clog2(STOP_RESET_CYCLES)-1:0] stop_count_r;
   logic qactive_r;
-  logic stop_deny;
-  logic drained;
 
   always_comb begin
     doorbell_nxt = doorbell_r;
@@ -157,40 +130,17 @@ module fm_ebp
     doorbell_nxt = doorbell_nxt | i_doorbell_set;
   end
 
-  // Deny wins over a drain that completes in the same cycle
-  always_comb begin
-    qstate_nxt = qstate_r;
-    unique case (qstate_r)
-      Q_RUN:     if (!i_qreq_n) qstate_nxt = Q_REQUEST;
-      Q_REQUEST: begin
-        if (stop_deny) qstate_nxt = Q_DENIED;
-        else if (drained) qstate_nxt = Q_RESET;
-      end
-      Q_RESET:   if (stop_count_r == '1) qstate_nxt = Q_STOPPED;
-      Q_STOPPED: if (i_qreq_n) qstate_nxt = Q_RUN;
-      Q_DENIED:  if (i_qreq_n) qstate_nxt = Q_RUN;
-      default:   qstate_nxt = Q_RUN;
-    endcase
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      doorbell_r   <= '0;
-      qstate_r     <= Q_RUN;
-      stop_count_r <= '0;
-      qactive_r    <= 1'b0;
+      doorbell_r <= '0;
+      qactive_r  <= 1'b0;
     end else begin
-      doorbell_r   <= doorbell_nxt;
-      qstate_r     <= qstate_nxt;
-      stop_count_r <= (qstate_r == Q_RESET) ? stop_count_r + 1'b1 : '0;
-      qactive_r    <= i_power_request || (doorbell_r != '0) || i_ni_wake;
+      doorbell_r <= doorbell_nxt;
+      qactive_r  <= i_power_request || (doorbell_r != '0) || i_ni_wake;
     end
   end
 
-  assign o_qdeny = qstate_r == Q_DENIED;
-  assign o_qaccept_n = qstate_r != Q_STOPPED;
   assign o_qactive = qactive_r;
-  assign o_cluster_rst_req = (qstate_r == Q_RESET) || (qstate_r == Q_STOPPED);
 
   // Barriers
   logic [NUM_BARRIERS-1:0][CORES-1:0] bar_mask_r;
@@ -274,27 +224,22 @@ module fm_ebp
     end
   end
 
-  // Q-channel deny causes and drain
+  // Wake causes for the power controller
   //
-  // A core counts as asleep in WFI, in a pending wait load, or when it has
-  // nothing to do at all. A posted-store error denies even if the core has
-  // its interrupt disabled, because we cannot see the core's enables.
-  logic [CORES-1:0] core_awake;
+  // A posted-store error counts even if the core has its interrupt disabled,
+  // because we cannot see the core's enables.
   logic [CORES-1:0] wake_cause;
 
   always_comb begin
     for (int core = 0; core < CORES; core++) begin
-      core_awake[core] = i_core_busy[core] && !i_core_sleeping[core] && !wait_pending_r[core];
       wake_cause[core] = (wait_pending_r[core] && (status_nxt[core] & mask_r[core]) != '0) ||
           ((status_nxt[core] & irq_mask_r[core]) != '0) || i_bus_error[core] ||
           i_wait_cancel[core];
     end
   end
 
-  assign stop_deny = (core_awake != '0) || (wake_cause != '0) || i_dma_queue_nonempty ||
-      i_power_request;
-  assign drained = !i_dma_busy && !i_ni_busy && (i_vector_busy == '0) && !i_icache_busy &&
-      !i_tcdm_busy;
+  assign o_wait_pending = wait_pending_r;
+  assign o_wake_cause = wake_cause;
 
   // Activity counters, each on its own unit's gated clock
   logic [ACTIVITY_UNITS-1:0][31:0] activity_count;
@@ -307,21 +252,20 @@ module fm_ebp
       logic [31:0] count_r;
 
       if (unit < MAX_CORES) begin : g_core
-        assign unit_enable = o_core_clk_en[unit];
+        assign unit_enable = i_core_clk_en[unit];
       end else if (unit < ACTIVITY_DMA) begin : g_vector
-        assign unit_enable = o_vector_clk_en[unit-MAX_CORES];
+        assign unit_enable = i_vector_clk_en[unit-MAX_CORES];
       end else if (unit == ACTIVITY_DMA) begin : g_dma
-        assign unit_enable = o_dma_clk_en;
+        assign unit_enable = i_dma_clk_en;
       end else if (unit == ACTIVITY_ICACHE) begin : g_icache
-        assign unit_enable = o_icache_clk_en;
+        assign unit_enable = i_icache_clk_en;
       end else begin : g_tcdm
-        assign unit_enable = o_tcdm_clk_en;
+        assign unit_enable = i_tcdm_clk_en;
       end
 
-      // The gate opens during reset so that the synchronous reset reaches the counter
       fm_clock_gate u_gate (
           .i_clk    (i_clk),
-          .i_en     (unit_enable || !i_cluster_rst_n),
+          .i_en     (unit_enable),
           .i_test_en(i_test_en),
           .o_clk    (gated_clk)
       );
@@ -416,16 +360,6 @@ module fm_ebp
   assign o_core_irq = irq_r;
   assign o_host_irq_set = host_irq_r;
 
-  // Clocks stay on except while the cluster is stopped, until the per-unit
-  // enables land. The stop sequence resets the cluster before it gates.
-  logic clocks_on;
-  assign clocks_on = qstate_r != Q_STOPPED;
-  assign o_core_clk_en = {CORES{clocks_on}};
-  assign o_vector_clk_en = {CORES{clocks_on}};
-  assign o_dma_clk_en = clocks_on;
-  assign o_icache_clk_en = clocks_on;
-  assign o_tcdm_clk_en = clocks_on;
-
   logic unused_request;
   assign unused_request = ^{i_reg_req.be, i_reg_req.addr[15:12], i_reg_req.addr[1:0],
                             i_reg_req.wdata};
@@ -470,64 +404,6 @@ module fm_ebp
     assert property (p_never_all_arrived);
   end
 
-  // Q-channel handshake
-  property p_qdeny_rise;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
-        o_qdeny
-    ) |-> $past(
-        !i_qreq_n
-    );
-  endproperty
-  assert property (p_qdeny_rise);
-
-  property p_qdeny_fall;
-    @(posedge i_clk) disable iff (!i_rst_n) $fell(
-        o_qdeny
-    ) |-> $past(
-        i_qreq_n
-    );
-  endproperty
-  assert property (p_qdeny_fall);
-
-  property p_qaccept_fall;
-    @(posedge i_clk) disable iff (!i_rst_n) $fell(
-        o_qaccept_n
-    ) |-> $past(
-        !i_qreq_n
-    );
-  endproperty
-  assert property (p_qaccept_fall);
-
-  property p_qaccept_rise;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
-        o_qaccept_n
-    ) |-> $past(
-        i_qreq_n
-    );
-  endproperty
-  assert property (p_qaccept_rise);
-
-  property p_accept_or_deny;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_qdeny && !o_qaccept_n);
-  endproperty
-  assert property (p_accept_or_deny);
-
-  property p_stopped_in_reset;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_qaccept_n |-> o_cluster_rst_req;
-  endproperty
-  assert property (p_stopped_in_reset);
-
-  // The reset reaches the cluster with its clocks running before QACCEPTn falls
-  property p_reset_before_accept;
-    @(posedge i_clk) disable iff (!i_rst_n) $fell(
-        o_qaccept_n
-    ) |-> $past(
-        o_cluster_rst_req, STOP_RESET_CYCLES
-    ) && $past(
-        clocks_on
-    );
-  endproperty
-  assert property (p_reset_before_accept);
 `endif
 
 endmodule

@@ -47,6 +47,8 @@ module fm_power
     input logic             i_icache_request,
     input logic             i_tcdm_busy,
     input logic             i_tcdm_request,
+    input logic             i_periph_busy,
+    input logic             i_periph_request,
     input logic             i_ni_busy,
     input logic             i_power_request,
 
@@ -56,6 +58,7 @@ module fm_power
     output logic             o_dma_clk_en,
     output logic             o_icache_clk_en,
     output logic             o_tcdm_clk_en,
+    output logic             o_periph_clk_en,
 
     // Q-channel and cluster reset
     input  logic i_qreq_n,
@@ -99,7 +102,7 @@ module fm_power
   // cores themselves are not part of the drain
   assign drained = (i_vector_idle == '1) && (i_vq_valid == '0) &&
       !i_dma_busy && !i_dma_request && !i_icache_busy && !i_icache_request && !i_tcdm_busy &&
-      !i_tcdm_request && !i_ni_busy;
+      !i_tcdm_request && !i_periph_busy && !i_periph_request && !i_ni_busy;
 
   // Q-channel state
   qstate_e qstate_r;
@@ -175,6 +178,7 @@ module fm_power
   logic             dma_need;
   logic             icache_need;
   logic             tcdm_need;
+  logic             periph_need;
   logic             clocks_on;
 
   // A core parked on a wait load with nothing else in flight is woken by
@@ -195,6 +199,7 @@ module fm_power
   assign dma_need = i_dma_busy || i_dma_request;
   assign icache_need = i_icache_busy || i_icache_request;
   assign tcdm_need = i_tcdm_busy || i_tcdm_request;
+  assign periph_need = i_periph_busy || i_periph_request;
 
   // Every enable is forced on during a cluster reset, because the reset is
   // synchronous, except while the cluster is stopped
@@ -208,6 +213,7 @@ module fm_power
   assign o_dma_clk_en = clocks_on && (dma_need || force_on);
   assign o_icache_clk_en = clocks_on && (icache_need || force_on);
   assign o_tcdm_clk_en = clocks_on && (tcdm_need || force_on);
+  assign o_periph_clk_en = clocks_on && (periph_need || force_on);
 
 `ifndef SYNTHESIS
   // Q-channel handshake, controller side
@@ -291,7 +297,7 @@ module fm_power
   property p_stopped_clocks_off;
     @(posedge i_clk) disable iff (!i_rst_n)
         clocks_off_r |-> (o_core_clk_en == '0) && (o_vector_clk_en == '0) && !o_dma_clk_en &&
-        !o_icache_clk_en && !o_tcdm_clk_en;
+        !o_icache_clk_en && !o_tcdm_clk_en && !o_periph_clk_en;
   endproperty
   assert property (p_stopped_clocks_off);
 
@@ -302,12 +308,31 @@ module fm_power
   endproperty
   assert property (p_accept_drained);
 
+  // A unit out of reset is gated only when idle with no request at its input
+  property p_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n || !i_cluster_rst_n)
+        ((~o_core_clk_en & i_core_busy & ~(i_core_waiting & i_core_quiet)) == '0) &&
+        ((~o_vector_clk_en & (~i_vector_idle | i_vq_valid)) == '0) && (o_dma_clk_en || !dma_need) &&
+        (o_icache_clk_en || !icache_need) && (o_tcdm_clk_en || !tcdm_need) &&
+        (o_periph_clk_en || !periph_need);
+  endproperty
+  assert property (p_gated_idle);
+
+  // Every enable is on through a cluster reset until the clocks stop
+  property p_reset_clocked;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !i_cluster_rst_n && clocks_on |-> (o_core_clk_en == '1) && (o_vector_clk_en == '1) &&
+        o_dma_clk_en && o_icache_clk_en && o_tcdm_clk_en && o_periph_clk_en;
+  endproperty
+  assert property (p_reset_clocked);
+
   // A unit with a request waiting at its input is clocked
   property p_request_clocked;
     @(posedge i_clk) disable iff (!i_rst_n)
         clocks_on |-> ((i_vq_valid & ~o_vector_clk_en) == '0) &&
         (!i_dma_request || o_dma_clk_en) && (!i_icache_request || o_icache_clk_en) &&
-        (!i_tcdm_request || o_tcdm_clk_en) && ((i_core_rsp_valid & ~o_core_clk_en) == '0);
+        (!i_tcdm_request || o_tcdm_clk_en) && (!i_periph_request || o_periph_clk_en) &&
+        ((i_core_rsp_valid & ~o_core_clk_en) == '0);
   endproperty
   assert property (p_request_clocked);
 `endif

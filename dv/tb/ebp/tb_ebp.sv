@@ -43,11 +43,11 @@ module tb_ebp;
   logic qdeny;
   logic qactive;
   logic cluster_rst_req;
-  logic [CORES-1:0] core_clk_en;
-  logic [CORES-1:0] vector_clk_en;
-  logic dma_clk_en;
-  logic icache_clk_en;
-  logic tcdm_clk_en;
+  logic clocks_stopped;
+  logic [CORES-1:0] wait_pending;
+  logic [CORES-1:0] wake_cause;
+  logic [ACTIVITY_UNITS-1:0] activity_en;
+  logic [ACTIVITY_UNITS-1:0] unit_en;
   logic [CORES-1:0] core_sleeping;
   logic [CORES-1:0] core_busy;
   logic [CORES-1:0] vector_busy;
@@ -57,45 +57,93 @@ module tb_ebp;
   logic icache_busy;
   logic tcdm_busy;
 
+  // Each activity counter sees its own random enable, forced on in reset as
+  // the power controller does
+  assign unit_en = activity_en | {ACTIVITY_UNITS{!cluster_rst_n}};
+
   fm_ebp #(
       .CORES(CORES)
   ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cluster_rst_n(cluster_rst_n),
+      .i_test_en      (1'b0),
+      .i_cluster_id   (2'(CLUSTER_ID)),
+      .i_reg_valid    (reg_valid),
+      .i_reg_req      (reg_req),
+      .o_reg_ready    (reg_ready),
+      .o_reg_rsp_valid(rsp_valid),
+      .o_reg_rsp      (rsp),
+      .i_wait_cancel  (wait_cancel),
+      .i_dma_event    (dma_event),
+      .i_doorbell_set (doorbell_set),
+      .i_bus_error    (bus_error),
+      .i_ni_wake      (ni_wake),
+      .o_core_irq     (core_irq),
+      .o_host_irq_set (host_irq_set),
+      .o_wait_pending (wait_pending),
+      .o_wake_cause   (wake_cause),
+      .i_power_request(power_request),
+      .o_qactive      (qactive),
+      .i_core_clk_en  (unit_en[CORES-1:0]),
+      .i_vector_clk_en(unit_en[MAX_CORES+:CORES]),
+      .i_dma_clk_en   (unit_en[2*MAX_CORES]),
+      .i_icache_clk_en(unit_en[2*MAX_CORES+1]),
+      .i_tcdm_clk_en  (unit_en[2*MAX_CORES+2])
+  );
+
+  // The Q-channel runs in the power controller, wired as in the cluster
+  logic [CORES-1:0] power_core_clk_en;
+  logic [CORES-1:0] power_vector_clk_en;
+  logic power_dma_clk_en;
+  logic power_icache_clk_en;
+  logic power_tcdm_clk_en;
+  logic power_periph_clk_en;
+
+  fm_power #(
+      .CORES(CORES)
+  ) u_power (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_cluster_rst_n     (cluster_rst_n),
-      .i_test_en           (1'b0),
-      .i_cluster_id        (2'(CLUSTER_ID)),
-      .i_reg_valid         (reg_valid),
-      .i_reg_req           (reg_req),
-      .o_reg_ready         (reg_ready),
-      .o_reg_rsp_valid     (rsp_valid),
-      .o_reg_rsp           (rsp),
-      .i_wait_cancel       (wait_cancel),
-      .i_dma_event         (dma_event),
-      .i_doorbell_set      (doorbell_set),
-      .i_bus_error         (bus_error),
-      .i_ni_wake           (ni_wake),
-      .o_core_irq          (core_irq),
-      .o_host_irq_set      (host_irq_set),
-      .i_core_sleeping     (core_sleeping),
       .i_core_busy         (core_busy),
-      .i_vector_busy       (vector_busy),
+      .i_core_sleeping     (core_sleeping),
+      .i_core_waiting      (wait_pending),
+      .i_core_quiet        ('1),
+      .i_core_halted       ('0),
+      .i_core_irq          (core_irq),
+      .i_core_rsp_valid    (rsp_valid),
+      .i_event_pending     (wake_cause),
+      .i_wait_cancel       (wait_cancel),
+      .i_posted_err        (bus_error),
+      .i_fetch_enable      ('0),
+      .i_debug_halt_req    ('0),
+      .i_debug_resume_req  ('0),
+      .i_dbg_reg_valid     ('0),
+      .i_vector_idle       (~vector_busy),
+      .i_vq_valid          ('0),
       .i_dma_busy          (dma_busy),
       .i_dma_queue_nonempty(dma_queue_nonempty),
-      .i_ni_busy           (ni_busy),
+      .i_dma_request       (1'b0),
       .i_icache_busy       (icache_busy),
+      .i_icache_request    (1'b0),
       .i_tcdm_busy         (tcdm_busy),
+      .i_tcdm_request      (1'b0),
+      .i_periph_busy       (1'b0),
+      .i_periph_request    (1'b0),
+      .i_ni_busy           (ni_busy),
       .i_power_request     (power_request),
-      .o_core_clk_en       (core_clk_en),
-      .o_vector_clk_en     (vector_clk_en),
-      .o_dma_clk_en        (dma_clk_en),
-      .o_icache_clk_en     (icache_clk_en),
-      .o_tcdm_clk_en       (tcdm_clk_en),
+      .o_core_clk_en       (power_core_clk_en),
+      .o_vector_clk_en     (power_vector_clk_en),
+      .o_dma_clk_en        (power_dma_clk_en),
+      .o_icache_clk_en     (power_icache_clk_en),
+      .o_tcdm_clk_en       (power_tcdm_clk_en),
+      .o_periph_clk_en     (power_periph_clk_en),
       .i_qreq_n            (qreq_n),
       .o_qaccept_n         (qaccept_n),
       .o_qdeny             (qdeny),
-      .o_qactive           (qactive),
-      .o_cluster_rst_req   (cluster_rst_req)
+      .o_cluster_rst_req   (cluster_rst_req),
+      .o_clocks_stopped    (clocks_stopped)
   );
 
   // Bookkeeping
@@ -143,7 +191,7 @@ module tb_ebp;
   logic [CORES-1:0] m_bar_mask[NUM_BARRIERS];
   logic [CORES-1:0] m_bar_arrived[NUM_BARRIERS];
   logic [7:0] m_doorbell;
-  logic [31:0] m_activity;
+  logic [31:0] m_activity[ACTIVITY_UNITS];
   int m_releases[NUM_BARRIERS];
 
   // Per-core outstanding access
@@ -178,6 +226,13 @@ module tb_ebp;
   int drive_core;
   bit drive_dma;
   bit drive_qreq_fall;
+
+  // Activity enables change at random, in runs of a few cycles
+  always @(negedge clk) begin
+    for (int unit = 0; unit < ACTIVITY_UNITS; unit++) begin
+      if ($urandom_range(3) == 0) activity_en[unit] <= 1'(($urandom_range(2)) != 0);
+    end
+  end
 
   always @(negedge clk) begin
     int start;
@@ -266,7 +321,7 @@ module tb_ebp;
         m_bar_arrived[barrier] = '0;
       end
       if (reg_ready) fail("bus ready during cluster reset");
-      m_activity = '0;
+      for (int unit = 0; unit < ACTIVITY_UNITS; unit++) m_activity[unit] = '0;
       host_irq_expected.delete();
       if (!rst_n) m_doorbell = '0;
       else m_doorbell = m_doorbell | doorbell_set;
@@ -364,7 +419,7 @@ module tb_ebp;
         else if (offset[11:6] == ACTIVITY[11:6] && offset[5:2] < ACTIVITY_UNITS) begin
           int unit;
           unit  = int'(offset[5:2]);
-          value = ((unit % MAX_CORES) < CORES || unit >= 2 * MAX_CORES) ? m_activity : '0;
+          value = ((unit % MAX_CORES) < CORES || unit >= 2 * MAX_CORES) ? m_activity[unit] : '0;
         end else error = 1;
         if (reg_req.we) value = '0;
         busy[core] = 1;
@@ -417,7 +472,7 @@ module tb_ebp;
         exp_post[core] = 32'(m_status[core]);
       end
       m_doorbell = (m_doorbell & ~doorbell_clear) | doorbell_set;
-      m_activity++;
+      for (int unit = 0; unit < ACTIVITY_UNITS; unit++) if (unit_en[unit]) m_activity[unit]++;
     end
   end
 
@@ -676,7 +731,7 @@ module tb_ebp;
     if (!cluster_rst_req) fail($sformatf("%s: no cluster reset within %0d cycles", what, limit));
     @(negedge clk);
     cluster_rst_n = 1'b0;
-    q_expect(1, 8, what);
+    q_expect(1, 10, what);
   endtask
 
   task automatic q_release();
@@ -961,6 +1016,7 @@ module tb_ebp;
     ni_busy = 1'b0;
     icache_busy = 1'b0;
     tcdm_busy = 1'b0;
+    activity_en = '0;
     for (int core = 0; core < CORES; core++) begin
       busy[core] = 0;
       cancel_req[core] = 0;

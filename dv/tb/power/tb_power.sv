@@ -10,10 +10,11 @@ module tb_power;
   localparam int RESET_CYCLES = 4;
   localparam int EXIT_CYCLES = 1;
   localparam int DRAIN_LIMIT = 64;
-  localparam int UNITS = 2 * CORES + 3;
+  localparam int UNITS = 2 * CORES + 4;
   localparam int UNIT_DMA = 2 * CORES;
   localparam int UNIT_ICACHE = 2 * CORES + 1;
   localparam int UNIT_TCDM = 2 * CORES + 2;
+  localparam int UNIT_PERIPH = 2 * CORES + 3;
   localparam int ACCEPT_BOUND = RESET_CYCLES + 6;
   localparam int EXIT_BOUND = EXIT_CYCLES + 3;
   localparam int WATCHDOG_CYCLES = 1000000;
@@ -71,6 +72,8 @@ module tb_power;
   logic icache_request;
   logic tcdm_busy;
   logic tcdm_request;
+  logic periph_busy;
+  logic periph_request;
   logic ni_busy;
   logic power_request;
   logic [CORES-1:0] core_clk_en;
@@ -78,6 +81,7 @@ module tb_power;
   logic dma_clk_en;
   logic icache_clk_en;
   logic tcdm_clk_en;
+  logic periph_clk_en;
   logic qreq_n;
   logic qaccept_n;
   logic qdeny;
@@ -116,6 +120,8 @@ module tb_power;
       .i_icache_request    (icache_request),
       .i_tcdm_busy         (tcdm_busy),
       .i_tcdm_request      (tcdm_request),
+      .i_periph_busy       (periph_busy),
+      .i_periph_request    (periph_request),
       .i_ni_busy           (ni_busy),
       .i_power_request     (power_request),
       .o_core_clk_en       (core_clk_en),
@@ -123,6 +129,7 @@ module tb_power;
       .o_dma_clk_en        (dma_clk_en),
       .o_icache_clk_en     (icache_clk_en),
       .o_tcdm_clk_en       (tcdm_clk_en),
+      .o_periph_clk_en     (periph_clk_en),
       .i_qreq_n            (qreq_n),
       .o_qaccept_n         (qaccept_n),
       .o_qdeny             (qdeny),
@@ -189,6 +196,8 @@ module tb_power;
   int icache_work;
   bit tcdm_request_r;
   int tcdm_work;
+  bit periph_request_r;
+  int periph_work;
   int ni_count;
   bit reset_seen[UNITS];
 
@@ -197,7 +206,8 @@ module tb_power;
     if (unit < 2 * CORES) return vector_clk_en[unit-CORES];
     if (unit == UNIT_DMA) return dma_clk_en;
     if (unit == UNIT_ICACHE) return icache_clk_en;
-    return tcdm_clk_en;
+    if (unit == UNIT_TCDM) return tcdm_clk_en;
+    return periph_clk_en;
   endfunction
 
   function automatic bit all_enables(input bit value);
@@ -229,7 +239,8 @@ module tb_power;
     if (unit < 2 * CORES) return vector_work[unit-CORES] != 0 || vq_pending[unit-CORES];
     if (unit == UNIT_DMA) return dma_request_r || dma_queued != 0 || dma_work != 0 || dma_tail != 0;
     if (unit == UNIT_ICACHE) return icache_request_r || icache_work != 0;
-    return tcdm_request_r || tcdm_work != 0;
+    if (unit == UNIT_TCDM) return tcdm_request_r || tcdm_work != 0;
+    return periph_request_r || periph_work != 0;
   endfunction
 
   function automatic bit expect_deny();
@@ -249,7 +260,8 @@ module tb_power;
       if (vector_work[core] != 0 || vq_pending[core]) return 1'b0;
     end
     return dma_queued == 0 && dma_work == 0 && dma_tail == 0 && icache_work == 0 &&
-        icache_request_r == 0 && tcdm_work == 0 && tcdm_request_r == 0 && ni_busy == 1'b0;
+        icache_request_r == 0 && tcdm_work == 0 && tcdm_request_r == 0 && periph_work == 0 &&
+        periph_request_r == 0 && ni_busy == 1'b0;
   endfunction
 
   function automatic bit units_idle();
@@ -260,7 +272,7 @@ module tb_power;
       end
     end
     return !dma_busy && !dma_request_r && icache_work == 0 && !icache_request_r && tcdm_work == 0 &&
-        !tcdm_request_r && ni_count == 0;
+        !tcdm_request_r && periph_work == 0 && !periph_request_r && ni_count == 0;
   endfunction
 
   // Inputs, driven from the models between edges
@@ -288,6 +300,8 @@ module tb_power;
     icache_request = icache_request_r;
     tcdm_busy = tcdm_work != 0;
     tcdm_request = tcdm_request_r;
+    periph_busy = periph_work != 0;
+    periph_request = periph_request_r;
     ni_busy = ni_count != 0;
     for (int core = 0; core < CORES; core++) begin
       if (inflight[core] != 0) ni_busy = 1'b1;
@@ -350,6 +364,7 @@ module tb_power;
           if (chance(30)) dma_request_r = 1'b1;
           if (chance(150)) icache_request_r = 1'b1;
           if (chance(100)) tcdm_request_r = 1'b1;
+          if (chance(60)) periph_request_r = 1'b1;
           if (event_level[core] && chance(200)) event_level[core] = 1'b0;
           if (irq_level[core] && chance(200)) irq_level[core] = 1'b0;
           if (chance(30) && !irq_level[core]) mode[core] = MODE_WFI;
@@ -540,6 +555,46 @@ module tb_power;
     end
   endtask
 
+  // Every enable drives a real clock gate, whose edges must match the
+  // enabled cycles exactly. The scan enable forces the gates open for a
+  // stretch of the random case.
+  logic test_en;
+  logic [UNITS-1:0] enable_vector;
+  logic [UNITS-1:0] gated_clk;
+  int gate_edges[UNITS];
+  int enabled_cycles[UNITS];
+
+  always_comb begin
+    for (int unit = 0; unit < UNITS; unit++) enable_vector[unit] = unit_enable(unit);
+  end
+
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_gate
+    fm_clock_gate u_gate (
+        .i_clk    (clk),
+        .i_en     (enable_vector[unit]),
+        .i_test_en(test_en),
+        .o_clk    (gated_clk[unit])
+    );
+
+    always @(posedge gated_clk[unit]) gate_edges[unit]++;
+  end
+
+  always @(posedge clk) begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      if (enable_vector[unit] || test_en) enabled_cycles[unit]++;
+    end
+  end
+
+  always @(negedge clk) begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      if (gate_edges[unit] != enabled_cycles[unit]) begin
+        fail($sformatf("gate %0d gave %0d clock edges in %0d enabled cycles", unit, gate_edges[unit],
+                       enabled_cycles[unit]));
+        gate_edges[unit] = enabled_cycles[unit];
+      end
+    end
+  end
+
   // Enables against the rules, then the units take their edges. The models
   // move one time step after the edge, so the DUT samples the old values.
   bit enable_sampled[UNITS];
@@ -622,6 +677,7 @@ module tb_power;
     if (enable_sampled[UNIT_DMA]) dma_edge();
     if (enable_sampled[UNIT_ICACHE]) simple_edge(UNIT_ICACHE, icache_request_r, icache_work);
     if (enable_sampled[UNIT_TCDM]) simple_edge(UNIT_TCDM, tcdm_request_r, tcdm_work);
+    if (enable_sampled[UNIT_PERIPH]) simple_edge(UNIT_PERIPH, periph_request_r, periph_work);
 
     for (int core = 0; core < CORES; core++) begin
       rsp_valid_r[core]  = rsp_next[core];
@@ -851,6 +907,7 @@ module tb_power;
     park_cores();
     icache_work = 9;
     tcdm_work   = 14;
+    periph_work = 5;
     request_stop();
     expect_answer("accept after the cache and banks drain", ANSWER_ACCEPT);
     release_request();
@@ -973,10 +1030,17 @@ module tb_power;
     icache_work = 0;
     tcdm_request_r = 1'b0;
     tcdm_work = 0;
+    periph_request_r = 1'b0;
+    periph_work = 0;
     ni_count = 0;
     power_request = 1'b0;
     ndmreset = 1'b0;
     fetch_enable = '1;
+    test_en = 1'b0;
+    for (int unit = 0; unit < UNITS; unit++) begin
+      gate_edges[unit] = 0;
+      enabled_cycles[unit] = 0;
+    end
     all_off_prev = 1'b0;
     cluster_rst_n_prev = 1'b0;
     controller_reset();
@@ -995,7 +1059,13 @@ module tb_power;
     case_wake_in_drain();
     case_drain_limit();
     case_resets();
-    case_random(200000);
+    case_random(100000);
+    @(negedge clk);
+    test_en = 1'b1;
+    case_random(2000);
+    @(negedge clk);
+    test_en = 1'b0;
+    case_random(100000);
 
     $display(
         "power: %0d accepts, %0d denies (%0d during the drain, %0d at the limit), %0d stopped cycles",
