@@ -4,13 +4,15 @@ POWER_SEEDS := 1 2 3
 POWER_VFLAGS := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	--x-assign unique --x-initial unique -O2
 
-TEST_TARGETS += test-power
+TEST_TARGETS += test-power test-gating-table
 
-.PHONY: test-power
+.PHONY: test-power test-gating-table
 
-$(POWER_BUILD)/tb/Vtb_power: rtl/cluster/fm_power.sv dv/tb/power/tb_power.sv rtl/pkg/fm_pkg.sv
+POWER_SOURCES := rtl/pkg/fm_pkg.sv rtl/common/fm_clock_gate.sv rtl/cluster/fm_power.sv
+
+$(POWER_BUILD)/tb/Vtb_power: $(POWER_SOURCES) dv/tb/power/tb_power.sv
 	@mkdir -p $(@D)
-	$(VERILATOR) $(POWER_VFLAGS) -Mdir $(@D) rtl/pkg/fm_pkg.sv rtl/cluster/fm_power.sv \
+	$(VERILATOR) $(POWER_VFLAGS) -Mdir $(@D) $(POWER_SOURCES) \
 		dv/tb/power/tb_power.sv --top-module tb_power -o Vtb_power > $(@D)/build.log 2>&1 \
 		|| (tail -n 20 $(@D)/build.log; exit 1)
 
@@ -28,9 +30,15 @@ test-power: $(POWER_BUILD)/tb/Vtb_power
 	test $$fail -eq 0
 
 # Flop bits per clock domain of one cluster, for the harness's gating figure.
-# Yosys takes several minutes per build, so this stays out of continuous integration.
+# Yosys takes several minutes per build, so the table is committed and make
+# test only checks that it was generated from the RTL as it stands.
+GATING_TABLE := syn/fm_gating_bits.tsv
+
 .PHONY: gating-bits
 
 gating-bits:
 	@mkdir -p $(POWER_BUILD)/gating
-	$(PYTHON) syn/gating_bits.py --work $(POWER_BUILD)/gating -o syn/fm_gating_bits.tsv
+	$(PYTHON) syn/gating_bits.py --work $(POWER_BUILD)/gating -o $(GATING_TABLE)
+
+test-gating-table:
+	$(PYTHON) syn/gating_bits.py --check -o $(GATING_TABLE)
