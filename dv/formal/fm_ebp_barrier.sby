@@ -1,7 +1,6 @@
 # Barrier release and barrier events, unbounded (PDR)
 [options]
 mode prove
-multiclock on
 
 [engines]
 abc pdr

@@ -27,6 +27,7 @@ UNITS = {
     "ebp": (["rtl/cluster/fm_ebp"], "test-ebp"),
     "router": (["rtl/mesh/fm_router"], "test-router"),
     "memtile": (["rtl/memtile"], "test-memtile"),
+    "power": (["rtl/cluster/fm_power", "rtl/common/fm_clock_gate"], "test-power"),
 }
 
 # Fault operators, tried in this order on the drawn line

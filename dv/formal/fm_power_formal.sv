@@ -1,0 +1,263 @@
+// Power controller of a two-core cluster: Q-channel, reset sequencing and gate rules
+//
+// The SoC power controller is held to the AMBA handshake, and the cluster
+// reset register is modelled as the cluster builds it, with ndmreset and the
+// network interface's hold as a free second source. Every unit input is free.
+module fm_power_formal
+  import fm_pkg::*;
+#(
+    localparam int CORES = 2,
+    localparam int RESET_CYCLES = 4,
+    localparam int EXIT_CYCLES = 1,
+    localparam int DRAIN_LIMIT = 6
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_other_reset,
+    input logic [CORES-1:0] i_core_busy,
+    input logic [CORES-1:0] i_core_sleeping,
+    input logic [CORES-1:0] i_core_waiting,
+    input logic [CORES-1:0] i_core_quiet,
+    input logic [CORES-1:0] i_core_halted,
+    input logic [CORES-1:0] i_core_irq,
+    input logic [CORES-1:0] i_core_rsp_valid,
+    input logic [CORES-1:0] i_event_pending,
+    input logic [CORES-1:0] i_wait_cancel,
+    input logic [CORES-1:0] i_posted_err,
+    input logic [CORES-1:0] i_fetch_enable,
+    input logic [CORES-1:0] i_debug_halt_req,
+    input logic [CORES-1:0] i_debug_resume_req,
+    input logic [CORES-1:0] i_dbg_reg_valid,
+    input logic [CORES-1:0] i_vector_idle,
+    input logic [CORES-1:0] i_vq_valid,
+    input logic i_dma_busy,
+    input logic i_dma_queue_nonempty,
+    input logic i_dma_request,
+    input logic i_icache_busy,
+    input logic i_icache_request,
+    input logic i_tcdm_busy,
+    input logic i_tcdm_request,
+    input logic i_periph_busy,
+    input logic i_periph_request,
+    input logic i_ni_busy,
+    input logic i_power_request,
+    input logic i_qreq_n
+);
+
+  localparam int BOUND = DRAIN_LIMIT + RESET_CYCLES + 4;
+
+  logic [CORES-1:0] core_clk_en;
+  logic [CORES-1:0] vector_clk_en;
+  logic dma_clk_en;
+  logic icache_clk_en;
+  logic tcdm_clk_en;
+  logic periph_clk_en;
+  logic qaccept_n;
+  logic qdeny;
+  logic cluster_rst_req;
+  logic clocks_stopped;
+  logic cluster_rst_n_r;
+  logic cluster_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cluster_rst_n_r <= 1'b0;
+    else cluster_rst_n_r <= !(cluster_rst_req || i_other_reset);
+  end
+
+  assign cluster_rst_n = cluster_rst_n_r && i_rst_n;
+
+  fm_power #(
+      .CORES       (CORES),
+      .RESET_CYCLES(RESET_CYCLES),
+      .EXIT_CYCLES (EXIT_CYCLES),
+      .DRAIN_LIMIT (DRAIN_LIMIT)
+  ) u_power (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_cluster_rst_n     (cluster_rst_n),
+      .i_core_busy         (i_core_busy),
+      .i_core_sleeping     (i_core_sleeping),
+      .i_core_waiting      (i_core_waiting),
+      .i_core_quiet        (i_core_quiet),
+      .i_core_halted       (i_core_halted),
+      .i_core_irq          (i_core_irq),
+      .i_core_rsp_valid    (i_core_rsp_valid),
+      .i_event_pending     (i_event_pending),
+      .i_wait_cancel       (i_wait_cancel),
+      .i_posted_err        (i_posted_err),
+      .i_fetch_enable      (i_fetch_enable),
+      .i_debug_halt_req    (i_debug_halt_req),
+      .i_debug_resume_req  (i_debug_resume_req),
+      .i_dbg_reg_valid     (i_dbg_reg_valid),
+      .i_vector_idle       (i_vector_idle),
+      .i_vq_valid          (i_vq_valid),
+      .i_dma_busy          (i_dma_busy),
+      .i_dma_queue_nonempty(i_dma_queue_nonempty),
+      .i_dma_request       (i_dma_request),
+      .i_icache_busy       (i_icache_busy),
+      .i_icache_request    (i_icache_request),
+      .i_tcdm_busy         (i_tcdm_busy),
+      .i_tcdm_request      (i_tcdm_request),
+      .i_periph_busy       (i_periph_busy),
+      .i_periph_request    (i_periph_request),
+      .i_ni_busy           (i_ni_busy),
+      .i_power_request     (i_power_request),
+      .o_core_clk_en       (core_clk_en),
+      .o_vector_clk_en     (vector_clk_en),
+      .o_dma_clk_en        (dma_clk_en),
+      .o_icache_clk_en     (icache_clk_en),
+      .o_tcdm_clk_en       (tcdm_clk_en),
+      .o_periph_clk_en     (periph_clk_en),
+      .i_qreq_n            (i_qreq_n),
+      .o_qaccept_n         (qaccept_n),
+      .o_qdeny             (qdeny),
+      .o_cluster_rst_req   (cluster_rst_req),
+      .o_clocks_stopped    (clocks_stopped)
+  );
+
+  // History
+  logic reset_seen_r = 1'b0;
+  logic past_valid_r = 1'b0;
+  logic qreq_n_r;
+  logic qaccept_n_r;
+  logic qdeny_r;
+  logic stopped_r;
+  logic cluster_rst_n_prev_r;
+  logic [3:0] reset_run_r;
+  logic [4:0] pending_r;
+  logic drain_seen_r;
+  logic deny_seen_r;
+  logic drained;
+  logic deny_cause;
+
+  assign drained = (i_vector_idle == '1) && (i_vq_valid == '0) && !i_dma_busy && !i_dma_request &&
+      !i_icache_busy && !i_icache_request && !i_tcdm_busy && !i_tcdm_request && !i_periph_busy &&
+      !i_periph_request && !i_ni_busy;
+  assign deny_cause = (i_core_halted != '0) || (i_event_pending != '0) ||
+      (i_debug_halt_req != '0) || (i_posted_err != '0) || (i_wait_cancel != '0) ||
+      ((i_core_busy & ~i_core_sleeping & ~i_core_waiting) != '0) || i_dma_queue_nonempty ||
+      i_power_request;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+    past_valid_r <= reset_seen_r && i_rst_n;
+    qreq_n_r <= i_qreq_n;
+    qaccept_n_r <= qaccept_n;
+    qdeny_r <= qdeny;
+    stopped_r <= clocks_stopped;
+    cluster_rst_n_prev_r <= cluster_rst_n;
+
+    // Cycles of cluster reset with the clocks running, saturating
+    if (cluster_rst_n || clocks_stopped) reset_run_r <= '0;
+    else if (reset_run_r != '1) reset_run_r <= reset_run_r + 1'b1;
+
+    // Cycles a request has waited for its answer, saturating
+    if (!i_rst_n || i_qreq_n || !qaccept_n || qdeny) pending_r <= '0;
+    else if (pending_r != '1) pending_r <= pending_r + 1'b1;
+
+    // A drained cycle without a deny cause since QREQn fell
+    if (!i_rst_n || i_qreq_n) drain_seen_r <= 1'b0;
+    else if (drained && !deny_cause) drain_seen_r <= 1'b1;
+
+    // A deny cause since QREQn fell, before any drained cycle
+    if (!i_rst_n || i_qreq_n) deny_seen_r <= 1'b0;
+    else if (deny_cause && !drain_seen_r) deny_seen_r <= 1'b1;
+  end
+
+  // Controller rules
+  a_reset_first :
+  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+
+  a_qreq_held_in_reset :
+  assume property (@(posedge i_clk) i_rst_n || i_qreq_n);
+
+  a_qreq_falls_from_run :
+  assume property (@(posedge i_clk) !past_valid_r || i_qreq_n || !qreq_n_r ||
+                   (qaccept_n_r && !qdeny_r));
+
+  a_qreq_rises_after_answer :
+  assume property (@(posedge i_clk) !past_valid_r || !i_qreq_n || qreq_n_r || !qaccept_n_r ||
+                   qdeny_r);
+
+  // Handshake
+  a_accept_after_request :
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || !qreq_n_r);
+
+  a_accept_until_release :
+  assert property (@(posedge i_clk) !past_valid_r || !qaccept_n || qaccept_n_r || qreq_n_r);
+
+  a_deny_after_request :
+  assert property (@(posedge i_clk) !past_valid_r || !qdeny || qdeny_r || !qreq_n_r);
+
+  a_deny_until_release :
+  assert property (@(posedge i_clk) !past_valid_r || qdeny || !qdeny_r || qreq_n_r);
+
+  a_accept_or_deny :
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qdeny);
+
+  a_answer_bounded :
+  assert property (@(posedge i_clk) !past_valid_r || pending_r <= 5'(BOUND));
+
+  // Accept and deny decisions
+  a_accept_drained :
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || drain_seen_r);
+
+  a_deny_cause_denies :
+  assert property (@(posedge i_clk) !past_valid_r || !deny_seen_r || qaccept_n);
+
+  // Reset sequencing
+  a_stopped_in_reset :
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || (cluster_rst_req && !cluster_rst_n));
+
+  a_reset_before_gate :
+  assert property (@(posedge i_clk) !past_valid_r || !clocks_stopped || stopped_r ||
+                   reset_run_r >= 4'(RESET_CYCLES));
+
+  a_gate_before_accept :
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || stopped_r);
+
+  a_clocks_before_release :
+  assert property (@(posedge i_clk) !past_valid_r || !cluster_rst_n || cluster_rst_n_prev_r ||
+                   !stopped_r);
+
+  // Clock-gate rules: a unit out of reset is gated only when idle with no
+  // request at its input, every enable is on through a reset until the
+  // clocks stop, and every enable is off while they are stopped
+  for (genvar core = 0; core < CORES; core++) begin : g_core
+    a_core_gated_idle :
+    assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || core_clk_en[core] ||
+                     ((!i_core_busy[core] || (i_core_waiting[core] && i_core_quiet[core])) &&
+                      !i_core_rsp_valid[core] && !i_core_irq[core]));
+
+    a_vector_gated_idle :
+    assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || vector_clk_en[core] ||
+                     (i_vector_idle[core] && !i_vq_valid[core]));
+  end
+
+  a_dma_gated_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || dma_clk_en ||
+                   (!i_dma_busy && !i_dma_request));
+
+  a_icache_gated_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || icache_clk_en ||
+                   (!i_icache_busy && !i_icache_request));
+
+  a_tcdm_gated_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || tcdm_clk_en ||
+                   (!i_tcdm_busy && !i_tcdm_request));
+
+  a_periph_gated_idle :
+  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || periph_clk_en ||
+                   (!i_periph_busy && !i_periph_request));
+
+  a_reset_clocked :
+  assert property (@(posedge i_clk) !i_rst_n || cluster_rst_n || clocks_stopped ||
+                   ((core_clk_en == '1) && (vector_clk_en == '1) && dma_clk_en && icache_clk_en &&
+                    tcdm_clk_en && periph_clk_en));
+
+  a_stopped_clocks_off :
+  assert property (@(posedge i_clk) !i_rst_n || !clocks_stopped ||
+                   ((core_clk_en == '0) && (vector_clk_en == '0) && !dma_clk_en &&
+                    !icache_clk_en && !tcdm_clk_en && !periph_clk_en));
+
+endmodule
