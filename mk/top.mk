@@ -18,8 +18,10 @@ TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
 TOP_TESTS_MESH :=
 TOP_TESTS_DEBUG :=
+TOP_TESTS_GATING := gating_barrier barrier_release
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
+TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
 TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
@@ -33,6 +35,7 @@ TOP_TESTS := test-top
 TEST_TARGETS += $(TOP_TESTS)
 
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
+TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -54,12 +57,14 @@ top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_comm
 top_trace_define := $(if $(filter 1,$(TOP_TRACE)),-DFM_DV_TRACE)
 top_waves_flags := $(if $(filter 1,$(TOP_WAVES)),--trace-fst)
 top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
+top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor.sv fm_dv_issue_monitor.sv \
+	fm_dv_power_bind.sv)
 
 .PHONY: test-top test-top-large test-top-small top-harness
 
-$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) mk/top.mk
+$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) \
 		--top-module fm_top -GSMALL=$(top_small_$*) \
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_SOURCES)) > $(@D)/build.log 2>&1 \
