@@ -515,6 +515,10 @@ module tb_power;
       PHASE_EXIT: begin
         if (qdeny) fail("QDENY during Q_EXIT");
         if (qaccept_n) begin
+          // QACCEPTn rises EXIT_CYCLES + 1 edges after QREQn, no later
+          if (phase_cycles != EXIT_CYCLES + 1) begin
+            fail($sformatf("QACCEPTn rose %0d cycles after QREQn", phase_cycles));
+          end
           phase = PHASE_RUN;
           phase_cycles = 0;
           decided = ANSWER_NONE;
