@@ -400,16 +400,19 @@ completes normally.
    * - 10
      - Shared memory
 
-Each counter is a 32-bit flop on its own clock gate, opened by the unit's
-clock enable and during the cluster reset. Slots of cores that a build does
-not have read zero. For now every clock enable is 1, so every counter counts
-cycles since the cluster reset.
+Each counter is a 32-bit flop on its own clock gate, opened by the clock
+enable of its unit, which the power controller forces on during the cluster
+reset. A counter therefore counts exactly the cycles its unit ran and costs
+nothing while the unit sleeps. Slots of cores that a build does not have
+read zero.
 
-The doorbell register, the Q-channel and QACTIVE sit on the block reset. The
-Q-channel denies every request: QDENY rises the cycle after QREQn falls and
-falls the cycle after QREQn rises, and QACCEPTn stays high. QACTIVE is the
+The doorbell register and QACTIVE sit on the block reset. QACTIVE is the
 registered OR of ``i_power_request``, pending doorbells and the NI's wake
-request. ``o_cluster_rst_req`` is 0.
+request. The EBP tells the power controller which cores have a wait load
+pending (``o_wait_pending``) and which have a wake cause
+(``o_wake_cause``: an event for a waiting core, an enabled event
+interrupt, a posted-store error or a wait cancel). The Q-channel itself
+lives in ``fm_power``.
 
 Reads of write-only registers return 0, writes to read-only registers are
 ignored, and an offset outside the map is answered with ``err``.
@@ -1436,10 +1439,95 @@ Reset and power
 ---------------
 
 Reset is synchronous, so a unit whose clock is gated cannot be reset. The
-EBP therefore asserts the cluster reset with the clocks running, long
-enough to reach every flop, before it gates them and accepts a Q-channel
-request. On the way out it enables the clocks a cycle before it releases
-the reset.
+power controller therefore asserts the cluster reset with the clocks
+running, long enough to reach every flop, before it gates them and accepts
+a Q-channel request. On the way out it enables the clocks a cycle before it
+releases the reset.
+
+Clock gating
+~~~~~~~~~~~~
+
+``fm_power`` sits beside the EBP in every cluster of both builds and owns
+the Q-channel, the cluster reset request and every clock enable. Each
+enable drives one ``fm_clock_gate`` in ``fm_cluster``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Gate
+     - Clocks
+     - Enable
+   * - ``g_core[k].u_core_gate``
+     - ``fm_core`` and ``fm_cluster_demux`` of core ``k``
+     - ``o_core_clk_en[k]``
+   * - ``g_core[k].u_vector_gate``
+     - ``fm_vector`` of core ``k``
+     - ``o_vector_clk_en[k]``
+   * - ``u_icache_gate``
+     - ``fm_icache``
+     - ``o_icache_clk_en``
+   * - ``u_dma_gate``
+     - ``fm_dma``
+     - ``o_dma_clk_en``
+   * - ``u_periph_gate``
+     - ``fm_cluster_periph``
+     - ``o_periph_clk_en``
+   * - ``u_tcdm_gate``
+     - ``fm_tcdm``, with the bank and reservation gates nested inside
+     - ``o_tcdm_clk_en``
+
+The NI, the EBP (except its activity counters), ``fm_power`` and the
+cluster reset register stay on ``i_clk``, and so does the router outside
+the cluster, which keeps its own gates and keeps returning credits while
+it is owed any (DR-6).
+
+A unit's enable is its own "work present" term ORed with "a request is
+waiting at its input". The first comes from the unit's busy output (plus,
+for a core, its data-port router and anything it offers). The second is
+combinational from the requesters: fetch, kill and fence.i valids into the
+cache, every shared-memory request valid into the crossbar, register
+accesses into the DMA and the peripheral bus, and for a core every
+response, posted-store acknowledge, vector completion, counter event,
+interrupt and debug request. We gate a unit only when both are false, so a
+gated unit never sees a handshake complete. The price is timing: the
+request terms reach the ICG enable in the same cycle as the requesters'
+own valid logic. The longest is the shared-memory enable, an OR of every
+crossbar request valid (about 28 ports on the large build) behind the
+vector load-store unit's address logic. The ICG latch is transparent while
+the clock is low, so the enable has the whole cycle less the ICG setup, and
+synthesis must time it as a data path into the ICG's enable pin.
+
+A core waiting on a barrier is gated when its only access in flight is the
+wait load (``o_quiet`` from the core, no posted store in its data-port
+router and its vector unit idle). The release is registered once in the
+EBP: the last arrival sets the event status, the wake answers the wait load
+the cycle after, and that response opens the core's gate in the same cycle
+it arrives. The instruction after the wait load is already in decode, so a
+waiting core issues again two cycles after the last arrival. The last
+arriver itself issues after its own wait load, four cycles after its
+arrival on the small build (``barrier_release`` in ``make test-top``).
+WFI, a halted hart and a core that has not started are gated the same way
+and woken by an interrupt, a debug request or ``FETCH_EN``.
+
+Every gate has a concurrent assertion in ``fm_cluster`` that its unit is
+idle with nothing at its inputs while the enable is low, and ``fm_power``
+checks the same rule on its own inputs. ``make formal-fm_power_qchannel``
+proves the rule together with the Q-channel handshake, the drain, the
+deny causes and the reset order.
+
+In Verilator the gate is a latch that is transparent while ``i_clk`` is
+low and an AND, so the gated clock rises in the same evaluation as
+``i_clk`` and flops behind it sample the same values as ungated flops.
+
+The gating figure is measured by ``gating_barrier`` in ``make test-top``.
+A bind monitor in every ``fm_clock_gate`` reports each rising edge of its
+gated clock, and the harness adds up, cycle by cycle, the flop bits behind
+the gates that did not rise. The bits per gate come from
+``syn/fm_gating_bits.tsv``, which ``make gating-bits`` generates with Yosys
+(``syn/gating_bits.py``). The table carries a hash of the cluster's RTL,
+``make test-gating-table`` fails when it is stale, and the test fails when
+a gate of the design has no row, a row has no gate, or any flop bit is on
+neither a gate nor ``i_clk``.
 
 Protocol models
 ---------------

@@ -74,7 +74,8 @@ list in the README repeats every row that is not yet covered.
      - A router and the network interface's injection side stay clocked
        while owed a credit or while a credit arrives.
      - ``make test-router`` (isolated single-flit packets with gating) and
-       the credit-conservation assertion
+       the credit-conservation assertion. The top-level tests now run with
+       every cluster gate active and the router gates unchanged.
      - passes, and the credit proof of ``make formal`` holds
    * - DR-7
      - A cluster reset in mid-burst leaves a packet without its tail, a cut
@@ -104,7 +105,10 @@ list in the README repeats every row that is not yet covered.
      - serious
      - Wait loads do not count for the drain, event status is sticky, and a
        halt request or enabled interrupt cancels a wait load.
-     - ``make test-ebp`` (wait cancel); Q-channel cases in ``make test``
+     - ``make test-ebp`` (wait cancel); Q-channel cases in ``make test``;
+       ``make test-power`` (accept with every core on a wait load, deny on
+       a wake during the drain); ``make formal-fm_power_qchannel`` (a deny
+       cause before the drain never accepts)
      - wait cancel passes (``make test-ebp``) and top ``qchannel_deny_event`` passes. A halt of a waiting core at the top level is open.
    * - DR-10
      - A cluster held in reset with its clocks gated never sees the
@@ -112,8 +116,11 @@ list in the README repeats every row that is not yet covered.
      - serious
      - The reset is asserted with clocks running before they are gated, and
        clocks run a cycle before the reset is released.
-     - Top-level stop, rewrite boot code, restart in ``make test``
-     - passes (top ``qchannel_stop``)
+     - Top-level stop, rewrite boot code, restart in ``make test``;
+       ``make formal-fm_power_qchannel`` (reset for four cycles with clocks
+       running before the gate, clocks on before the release)
+     - passes (top ``qchannel_stop`` with the cluster gates active, and the
+       proof)
    * - DR-11
      - The strided range check in one stage needs a 16x16 multiply and a
        32-bit compare in 2.5 ns.
@@ -133,8 +140,9 @@ list in the README repeats every row that is not yet covered.
      - Always-on activity counters use most of the gating allowance.
      - minor
      - Each counter is clocked by its own unit's enable.
-     - Gating measurement in ``make test``
-     - open: clock gates are not yet applied in the cluster
+     - Gating measurement in ``make test`` (top ``gating_barrier``);
+       ``make test-ebp`` (each counter against its own random enable)
+     - ``make test-ebp`` passes. Top ``gating_barrier`` passes on the small build (92.1%, report only), the large build figure is in the README.
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor

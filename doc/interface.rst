@@ -1829,20 +1829,71 @@ slave answers every access during the block reset with ``o_pready`` low.
 Power
 -----
 
-Clocks of idle units are gated. A unit's clock is enabled only while it
-has work or a request is waiting at its input, and a gated unit accepts no
-transfer. Gating is invisible to software, except that the activity
-counters count enabled cycles of their units.
+Every unit of a cluster except its network interface, its event unit and
+its power controller runs on a gated clock. A unit's clock is enabled only
+while it has work or a request is waiting at its input, and a gated unit
+accepts no transfer. Gating is invisible to software, except that the
+activity counters count the enabled cycles of their units and that a core's
+own counters (``mcycle`` and the event counters) do not advance while its
+clock is gated.
+
+.. list-table:: Clock domains of a cluster
+   :header-rows: 1
+
+   * - Domain
+     - Units
+     - Enabled while
+   * - Core ``k``
+     - Scalar core and its data-port router
+     - The core runs, has an access, fetch or vector instruction in flight,
+       or offers one. A core whose only access in flight is a pending wait
+       load is gated, as is a core in WFI, halted or not yet started. A
+       response, an interrupt, a debug request, ``FETCH_EN`` or a wait
+       cancel enables it in the cycle it arrives.
+   * - Vector unit ``k``
+     - Sequencer, lanes with their NLUs, load-store unit
+     - The unit is not idle or the core offers an instruction.
+   * - Instruction cache
+     - Shared cache, tags and every core's L0
+     - A fetch, a refill, a flush or a miss event is in flight or offered.
+   * - DMA
+     - Queue, engine and staging buffer flops
+     - A descriptor is queued or in flight, a register access is offered, or
+       a completion event is being signalled.
+   * - Peripheral bus
+     - Core access arbiter and cache control registers
+     - An access is offered or answered, or a miss is counted.
+   * - Shared memory
+     - Crossbar, and behind it each bank's own gate
+     - A request is offered or in flight.
+   * - Always on
+     - Network interface, event unit, power controller, cluster reset
+     - Always.
+
+Every enable is forced on while the cluster reset is asserted, because the
+reset is synchronous, except while the cluster is stopped.
+
+When the last participant arrives at a barrier, the wait loads of the other
+participants complete two cycles later and each waiting core issues its next
+instruction within 8 cycles of the arrival.
 
 The Q-channel follows the AMBA low-power interface. When ``QREQn`` falls
-the cluster answers with ``QDENY`` at once if any core is awake, the DMA
-has a queued descriptor, an event is pending for a sleeping core, or
-``POWER_REQ`` is set. Otherwise it waits until the DMA, the network
-interface, every outstanding remote load and every vector queue, pipe and
-load-store unit of the cluster have drained, then asserts the cluster
-reset, gates its clocks and drives ``QACCEPTn`` low. A wake cause
-(event, enabled interrupt or debug halt request) that arrives during the
-drain turns the answer into a deny. A failed posted store of any core also denies,
-whatever that core's interrupt enables. On accept the cluster reset is
-held for four cycles with the clocks running before the clocks stop. When ``QREQn`` rises again the clocks
-are enabled, the cluster reset is released and the cores boot.
+the cluster answers with ``QDENY`` at once if any core is awake or halted
+in debug, a core has a wake cause pending, the DMA has a queued
+descriptor, or ``POWER_REQ`` is set. A core in WFI, with a pending wait
+load, or not started counts as asleep. Otherwise the cluster waits until
+the DMA, the network interface (both sides, both networks), every
+outstanding load, remote access and cache refill, and every vector queue,
+pipe and load-store unit of the cluster have drained, then asserts the
+cluster reset, gates its clocks and drives ``QACCEPTn`` low. Wait loads do
+not count for the drain. A wake cause (an event for a waiting core, an
+enabled event interrupt, a debug halt request, a wait cancel or a failed
+posted store of any core, whatever its interrupt enables) that arrives
+during the drain turns the answer into a deny. A drain that has not
+finished after 4096 cycles is also denied.
+
+On accept the cluster reset is held for four cycles with the clocks
+running, the clocks are then gated, and ``QACCEPTn`` falls one cycle
+later. When ``QREQn`` rises again, ``QACCEPTn`` rises two cycles later, the
+clocks are enabled at least one cycle before the cluster reset is released,
+and each core whose ``FETCH_EN`` bit is set fetches from ``BOOT_ADDR``.
