@@ -1505,7 +1505,14 @@ the cycle after, and that response opens the core's gate in the same cycle
 it arrives. The instruction after the wait load is already in decode, so a
 waiting core issues again two cycles after the last arrival. The last
 arriver itself issues after its own wait load, four cycles after its
-arrival on the small build (``barrier_release`` in ``make test-top``).
+arrival on both builds (``barrier_release`` in ``make test-top``).
+
+With every core of a large-build cluster waiting at a barrier, 96.9% of the
+cluster's 200,577 flop bits are gated (``gating_barrier``). The remaining
+6,224 bits are the NI, the EBP, ``fm_power`` and the cluster reset. The
+small build reaches 92.1% of 76,657, because its always-on part is almost
+as large while its vector units are half the size, and the test only
+reports that figure.
 WFI, a halted hart and a core that has not started are gated the same way
 and woken by an interrupt, a debug request or ``FETCH_EN``.
 

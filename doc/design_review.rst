@@ -142,7 +142,7 @@ list in the README repeats every row that is not yet covered.
      - Each counter is clocked by its own unit's enable.
      - Gating measurement in ``make test`` (top ``gating_barrier``);
        ``make test-ebp`` (each counter against its own random enable)
-     - ``make test-ebp`` passes. Top ``gating_barrier`` passes on the small build (92.1%, report only), the large build figure is in the README.
+     - passes: ``make test-ebp``, and top ``gating_barrier`` with 96.9% of the large cluster's flop bits gated (small build 92.1%, reported only).
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor
