@@ -24,8 +24,10 @@ TOP_TESTS_MESH := mesh_traffic dma_queue mesh_vector mesh_bank reset_refill rese
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
 	counters_abstract
+TOP_TESTS_GATING := gating_barrier barrier_release
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
+TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
 TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
@@ -45,6 +47,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target count
 TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
 TOP_MESH_PROGRAMS := mesh_traffic dma_queue mesh_vector mesh_bank mesh_stop
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
+TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -68,12 +71,14 @@ top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_comm
 top_trace_define := $(if $(filter 1,$(TOP_TRACE)),-DFM_DV_TRACE)
 top_waves_flags := $(if $(filter 1,$(TOP_WAVES)),--trace-fst)
 top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
+top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor.sv fm_dv_issue_monitor.sv \
+	fm_dv_power_bind.sv)
 
 .PHONY: test-top test-top-large test-top-small top-harness
 
-$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
+$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) \
 		--top-module fm_top -GSMALL=$(top_small_$*) \
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \

@@ -8,6 +8,7 @@ fm_dma_issuer.sv
 fm_dma_writer.sv
 fm_dma.sv
 fm_ebp.sv
+fm_power.sv
 fm_ni_requester.sv
 fm_ni_server.sv
 fm_ni.sv
