@@ -755,7 +755,9 @@ conflict stall cycles, vector instructions issued, vector stall cycles and
 sleep requests (WFI and wait loads), in that order. ``mcycle`` and
 ``minstret`` are 64 bits wide. The event counters are 32 bits wide and
 their upper halves read zero. ``mcountinhibit`` implements bits 0 and 2 to
-8. Counters do not advance while the core's clock is gated.
+8. A write to ``mcountinhibit`` takes effect from the next instruction, so
+the writing instruction is still counted under the old setting. Counters do
+not advance while the core's clock is gated.
 
 Vector instructions
 -------------------

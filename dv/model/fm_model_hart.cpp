@@ -362,6 +362,8 @@ fm_step_status_t Hart::step_once(fm_commit_t &commit) {
   uint32_t insn = 0;
   uint32_t length = 0;
   counters_written_ = 0;
+  // A write to mcountinhibit counts its own instruction under the old setting
+  const uint32_t inhibit = mcountinhibit_;
   try {
     insn = fetch(length);
     commit.insn = insn;
@@ -378,7 +380,7 @@ fm_step_status_t Hart::step_once(fm_commit_t &commit) {
     commit.vstart = vstart;
     commit.status = FM_STEP_TRAP;
     take_trap(trap.cause, trap.tval, pc_);
-    if (!(mcountinhibit_ & 1)) ++mcycle_;
+    if (!(inhibit & 1)) ++mcycle_;
     return commit.status;
   } catch (const Stall &) {
     commit.rd = -1;
@@ -389,7 +391,7 @@ fm_step_status_t Hart::step_once(fm_commit_t &commit) {
   }
 
   pc_ = next_pc_;
-  const uint32_t counting = ~mcountinhibit_ & ~counters_written_;
+  const uint32_t counting = ~inhibit & ~counters_written_;
   if (counting & 1) ++mcycle_;
   if (counting & 4) ++minstret_;
   commit.status = FM_STEP_COMMIT;
