@@ -200,6 +200,89 @@ prints one result line, for example
        them faults with ``vstart`` at the first element inside, and stores
        there raise local interrupt 16.
      - DR-8
+   * - ``mesh_traffic``
+     - both
+     - Every core of every cluster stores a slot of words, halfwords and
+       bytes into each cluster's shared memory, L2 and DRAM, checks a
+       store, store, load of one word in each, reads its slots back, and
+       runs AMOs on counters in every cluster and LR/SC on its own local
+       word. The last core of each cluster moves a 512-byte block from DRAM
+       to its shared memory, to the next cluster's, to L2 and back to DRAM
+       with the DMA. Clusters meet at barriers that the host runs (see
+       below), and hart 0 copies every counter and slot to DRAM. The
+       harness recomputes every word of the result.
+     - DR-1
+   * - ``dma_queue``
+     - both
+     - Core 0 of every cluster at once: a 1D copy from DRAM, eight
+       identical 8 KiB copies to DRAM pushed back to back so that the ninth
+       push must be refused, a 2D gather, a 3D scatter with a negative plane
+       stride, a read that gets SLVERR and a write that gets DECERR, three
+       4 KiB reads aborted right after their push, and a copy after the
+       abort. Self-checked, with expected data computed by the harness.
+     -
+   * - ``mesh_vector``
+     - both
+     - Every core of every cluster stores a vector into the next cluster's
+       shared memory (unit-stride and reverse indexed) and into L2
+       (strided), reads each back with a chained consumer, then gathers one
+       element from every other hart's data across all clusters and L2. A
+       unit-stride DRAM load whose middle element gets SLVERR traps, the
+       handler moves the base, and the load restarts from ``vstart``.
+     - DR-3, DR-8
+   * - ``mesh_bank``
+     - both
+     - Cluster 0 puts every lane of every core (a store and load with a
+       stride of one bank row), a 2D DMA write and the network interface
+       (scalar stores and loads from every other cluster) on bank 0. Its
+       cores increment one word with AMOs and LR/SC while a DMA write lands
+       on it. The logged increments must be those of a serial order around
+       the DMA write, each value exactly once. The reference checks the rest
+       in end state only, because the race has no single outcome.
+     -
+   * - ``reset_refill``
+     - both
+     - The DRAM model answers after exactly 250 cycles. ``ndmreset`` is
+       pulsed while the refill of the boot line is outstanding, and again as
+       soon as the next refill of the line starts. A system bus read into
+       cluster 0 during the second pulse must get an error. The boot
+       instruction is rewritten once the second refill has left the AXI
+       port, no refill of the line may start before that, and the cluster
+       must run the new instruction.
+     - DR-7, R-3
+   * - ``reset_ndmreset_traffic``
+     - both
+     - ``mesh_traffic`` until the first DMA burst is on the AXI port, then
+       ``ndmreset`` for 4 to 40 cycles. An APB read follows the release, each
+       cluster gets a system bus write and read as soon as its harts read as
+       available, and the rerun must give the full result.
+     - DR-7
+   * - ``reset_block_traffic``
+     - both
+     - ``mesh_traffic`` past its first host barrier with AXI traffic in
+       flight, then the block reset, an APB read in the first cycle after
+       it, the system bus probe of every cluster, and the full rerun.
+     -
+   * - ``reset_qchannel_traffic``
+     - both
+     - The cores of the last cluster write a region and sleep, while every
+       other core loads from it without pause. The last cluster must accept
+       a Q-channel request, loads while it is stopped must fault, never hang
+       or return a wrong value, and after the restart it must boot again and
+       find its region intact.
+     - DR-10
+
+The mesh programs synchronize their clusters through the host, because
+the barriers of the event unit are per cluster and a spin on a remote word
+would read values whose timing the reference cannot follow. Core 0 of each
+cluster writes ``HOST_IRQ`` once its cores have arrived at barrier 0 and
+waits for a doorbell. When every interrupt line is high, the harness clears
+the interrupt status and rings every doorbell. In lockstep the reference
+sees the same register writes. Without the trace it runs the program
+beforehand, and the harness rings its doorbells whenever all of its harts
+wait. ``mesh_traffic`` and ``mesh_vector`` can run in lockstep. The reset
+tests and ``mesh_bank`` compare end state only, and ``dma_queue`` and
+``reset_qchannel_traffic`` check themselves.
 
 Softmax cycles are measured by the program. It reads ``mcycle`` right
 before the first ``vle16`` and right after the ``fence`` that follows the
