@@ -212,6 +212,13 @@ prints one result line, for example
        below), and hart 0 copies every counter and slot to DRAM. The
        harness recomputes every word of the result.
      - DR-1
+   * - ``mesh_fetch``
+     - both
+     - Hart 0 copies a 768-byte routine from DRAM to L2 with the DMA. Then
+       every core of every cluster calls the DRAM copy and the L2 copy in
+       turn, four times each, so that every cluster refills the same lines
+       from both at once. The harness recomputes each result.
+     -
    * - ``dma_queue``
      - both
      - Core 0 of every cluster at once: a 1D copy from DRAM, eight
@@ -280,7 +287,8 @@ waits for a doorbell. When every interrupt line is high, the harness clears
 the interrupt status and rings every doorbell. In lockstep the reference
 sees the same register writes. Without the trace it runs the program
 beforehand, and the harness rings its doorbells whenever all of its harts
-wait. ``mesh_traffic`` and ``mesh_vector`` can run in lockstep. The reset
+wait. ``mesh_traffic``, ``mesh_fetch`` and ``mesh_vector`` can run in
+lockstep. The reset
 tests and ``mesh_bank`` compare end state only, and ``dma_queue`` and
 ``reset_qchannel_traffic`` check themselves.
 

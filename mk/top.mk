@@ -16,8 +16,8 @@ TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
 TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
 TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
-TOP_TESTS_MESH := mesh_traffic dma_queue mesh_vector mesh_bank reset_refill reset_ndmreset_traffic reset_block_traffic \
-	reset_qchannel_traffic
+TOP_TESTS_MESH := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank reset_refill reset_ndmreset_traffic \
+	reset_block_traffic reset_qchannel_traffic
 TOP_TESTS_DEBUG :=
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
@@ -34,7 +34,7 @@ TOP_TESTS := test-top
 TEST_TARGETS += $(TOP_TESTS)
 
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
-TOP_MESH_PROGRAMS := mesh_traffic dma_queue mesh_vector mesh_bank mesh_stop
+TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \

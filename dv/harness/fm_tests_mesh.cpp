@@ -236,6 +236,40 @@ void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data) {
   expect_words(sim, dram_slots + 4 * kSlotWords * 16, slots, "slot copy");
 }
 
+// Instruction fetch from DRAM and L2 by every cluster
+
+constexpr unsigned kFetchCalls = 4;
+constexpr unsigned kFetchRounds = 63;
+
+uint32_t fetch_routine(uint32_t value) {
+  for (unsigned round = 0; round < kFetchRounds; ++round) {
+    value += 3;
+    value ^= value << 1;
+  }
+  return value + 3;
+}
+
+std::string test_mesh_fetch(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 2000000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_fetch"));
+  mesh.boot();
+  const uint32_t code = mesh.finish(1500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("fetch_results", "fetch_results_end");
+  std::vector<uint32_t> expected(16, 0);
+  for (unsigned hart = 0; hart < kBuild.harts(); ++hart) {
+    uint32_t value = hart;
+    for (unsigned call = 0; call < 2 * kFetchCalls; ++call) value = fetch_routine(value);
+    expected[hart] = value;
+  }
+  expect_words(sim, mesh.run.program.symbol("fetch_results"), expected, "routine result");
+  return format("cycles=%llu axi: %s compare=%s", static_cast<unsigned long long>(cycles),
+                sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
 // DMA queue, errors and abort on every cluster at once
 
 constexpr uint32_t kDmaSourceBytes = 8192;
@@ -772,6 +806,7 @@ std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
 const RegisterTests registered({
     {"mesh_traffic", false, test_mesh_traffic},
     {"dma_queue", false, test_dma_queue},
+    {"mesh_fetch", false, test_mesh_fetch},
     {"mesh_vector", false, test_mesh_vector},
     {"mesh_bank", false, test_mesh_bank},
     {"reset_refill", false, test_reset_refill},
