@@ -219,6 +219,13 @@ prints one result line, for example
        turn, four times each, so that every cluster refills the same lines
        from both at once. The harness recomputes each result.
      -
+   * - ``mesh_read_stall``
+     - both
+     - ``mesh_traffic`` with ``ARREADY`` held low for 5000 cycles from its
+       first host barrier on. DRAM reads back up in the request network
+       while the traffic between clusters goes on. No read may be accepted
+       in the window, and the full result must follow.
+     -
    * - ``dma_queue``
      - both
      - Core 0 of every cluster at once: a 1D copy from DRAM, eight

@@ -16,8 +16,8 @@ TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
 TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant
 TOP_TESTS_KERNELS_LARGE := softmax_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request
-TOP_TESTS_MESH := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank reset_refill reset_ndmreset_traffic \
-	reset_block_traffic reset_qchannel_traffic
+TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
+	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic
 TOP_TESTS_DEBUG :=
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)

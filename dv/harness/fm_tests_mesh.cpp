@@ -54,6 +54,18 @@ class MeshRun {
     for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_irq_status(c), 1);
   }
 
+  // One cycle, with a host barrier first where every cluster has raised its line
+  void step() {
+    bool raised = true;
+    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim_.irq.level(c);
+    if (raised) {
+      clear_interrupts();
+      for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_doorbell(c), 1);
+      ++host_barriers;
+    }
+    sim_.step();
+  }
+
   // Plays the host until the mailbox is written. Returns the exit code.
   uint32_t finish(uint64_t limit) {
     const uint64_t start = sim_.env.cycle;
@@ -62,14 +74,7 @@ class MeshRun {
         throw TestFailure(format("the test mailbox write did not happen within %llu cycles (%u host barriers done)",
                                  static_cast<unsigned long long>(limit), host_barriers));
       }
-      bool raised = true;
-      for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim_.irq.level(c);
-      if (raised) {
-        for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_irq_status(c), 1);
-        for (unsigned c = 0; c < kBuild.clusters; ++c) sim_.apb_write(apb_doorbell(c), 1);
-        ++host_barriers;
-      }
-      sim_.step();
+      step();
     }
     const uint32_t code = run.finish(1);
     if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
@@ -234,6 +239,44 @@ void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data) {
     }
   }
   expect_words(sim, dram_slots + 4 * kSlotWords * 16, slots, "slot copy");
+}
+
+// The AXI read address channel stalled in the middle of the traffic program. Requests
+// for DRAM back up in the request network, and the responses of the traffic
+// between clusters must still drain.
+constexpr uint64_t kReadStall = 5000;
+
+std::string test_mesh_read_stall(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 3000000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_traffic"));
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("mesh_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+
+  uint64_t waited = 0;
+  while (mesh.host_barriers == 0) {
+    if (++waited > 1000000) throw TestFailure("no host barrier within 1,000,000 cycles");
+    mesh.step();
+  }
+  const uint64_t stalled = sim.env.cycle;
+  const uint64_t accepted = sim.dram.reads_accepted();
+  const double ar_stall = sim.dram.settings.ar_stall;
+  sim.dram.settings.ar_stall = 1.0;
+  for (uint64_t cycle = 0; cycle < kReadStall; ++cycle) mesh.step();
+  sim.dram.settings.ar_stall = ar_stall;
+  if (sim.dram.reads_accepted() != accepted) throw TestFailure("an AXI read was accepted with ARREADY held low");
+
+  const uint32_t code = mesh.finish(2500000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  check_traffic(sim, mesh, data);
+  return format("ARREADY low for %llu cycles from cycle %llu, cycles=%llu axi: %s compare=%s",
+                static_cast<unsigned long long>(kReadStall), static_cast<unsigned long long>(stalled),
+                static_cast<unsigned long long>(cycles), sim.dram.settings.describe().c_str(), mesh.mode().c_str());
 }
 
 // Instruction fetch from DRAM and L2 by every cluster
@@ -807,6 +850,7 @@ const RegisterTests registered({
     {"mesh_traffic", false, test_mesh_traffic},
     {"dma_queue", false, test_dma_queue},
     {"mesh_fetch", false, test_mesh_fetch},
+    {"mesh_read_stall", false, test_mesh_read_stall},
     {"mesh_vector", false, test_mesh_vector},
     {"mesh_bank", false, test_mesh_bank},
     {"reset_refill", false, test_reset_refill},
