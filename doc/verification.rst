@@ -411,3 +411,11 @@ Known issues
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
   the clock-gating and GEMM measurements (DR-13, DR-14) and a Q-channel
   request with vector work queued (R-2) have no top-level test yet.
+* The mesh tests ``mesh_traffic``, ``mesh_fetch``, ``mesh_read_stall`` and
+  ``mesh_vector`` pass in lockstep on the small build. The large build has
+  run them in end state only. In ``reset_refill`` the cluster left reset only
+  after the refill from before the first ``ndmreset`` had returned, so the
+  epoch aliasing of R-3 could not be provoked at the top level. The
+  four-core barrier and event programs with the last arrival in the same
+  cycle as a DMA completion, and a store and a load of one DRAM word from
+  two clusters, are not yet top-level tests.
