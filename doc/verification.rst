@@ -321,6 +321,104 @@ prints one result line, for example
        them faults with ``vstart`` at the first element inside, and stores
        there raise local interrupt 16.
      - DR-8
+   * - ``mesh_traffic``
+     - both
+     - Every core of every cluster stores a slot of words, halfwords and
+       bytes into each cluster's shared memory, L2 and DRAM, checks a
+       store, store, load of one word in each, reads its slots back, and
+       runs AMOs on counters in every cluster and LR/SC on its own local
+       word. The last core of each cluster moves a 512-byte block from DRAM
+       to its shared memory, to the next cluster's, to L2 and back to DRAM
+       with the DMA. Clusters meet at barriers that the host runs (see
+       below), and hart 0 copies every counter and slot to DRAM. The
+       harness recomputes every word of the result.
+     - DR-1
+   * - ``mesh_fetch``
+     - both
+     - Hart 0 copies a 768-byte routine from DRAM to L2 with the DMA. Then
+       every core of every cluster calls the DRAM copy and the L2 copy in
+       turn, four times each, so that every cluster refills the same lines
+       from both at once. The harness recomputes each result.
+     -
+   * - ``mesh_read_stall``
+     - both
+     - ``mesh_traffic`` with ``ARREADY`` held low for 5000 cycles from its
+       first host barrier on. DRAM reads back up in the request network
+       while the traffic between clusters goes on. No read may be accepted
+       in the window, and the full result must follow.
+     -
+   * - ``dma_queue``
+     - both
+     - Core 0 of every cluster at once: a 1D copy from DRAM, eight
+       identical 8 KiB copies to DRAM pushed back to back so that the ninth
+       push must be refused, a 2D gather, a 3D scatter with a negative plane
+       stride, a read that gets SLVERR and a write that gets DECERR, three
+       4 KiB reads aborted right after their push, and a copy after the
+       abort. Self-checked, with expected data computed by the harness.
+     -
+   * - ``mesh_vector``
+     - both
+     - Every core of every cluster stores a vector into the next cluster's
+       shared memory (unit-stride and reverse indexed) and into L2
+       (strided), reads each back with a chained consumer, then gathers one
+       element from every other hart's data across all clusters and L2. A
+       unit-stride DRAM load whose middle element gets SLVERR traps, the
+       handler moves the base, and the load restarts from ``vstart``.
+     - DR-3, DR-8
+   * - ``mesh_bank``
+     - both
+     - Cluster 0 puts every lane of every core (a store and load with a
+       stride of one bank row), a 2D DMA write and the network interface
+       (scalar stores and loads from every other cluster) on bank 0. Its
+       cores increment one word with AMOs and LR/SC while a DMA write lands
+       on it. The logged increments must be those of a serial order around
+       the DMA write, each value exactly once. The reference checks the rest
+       in end state only, because the race has no single outcome.
+     -
+   * - ``reset_refill``
+     - both
+     - The DRAM model answers after exactly 250 cycles. ``ndmreset`` is
+       pulsed while the refill of the boot line is outstanding, and again as
+       soon as the next refill of the line starts. A system bus read into
+       cluster 0 during the second pulse must get an error. The boot
+       instruction is rewritten once the second refill has left the AXI
+       port, no refill of the line may start before that, and the cluster
+       must run the new instruction.
+     - DR-7, R-3
+   * - ``reset_ndmreset_traffic``
+     - both
+     - ``mesh_traffic`` until the first DMA burst is on the AXI port, then
+       ``ndmreset`` for 4 to 40 cycles. An APB read follows the release, each
+       cluster gets a system bus write and read as soon as its harts read as
+       available, and the rerun must give the full result.
+     - DR-7
+   * - ``reset_block_traffic``
+     - both
+     - ``mesh_traffic`` past its first host barrier with AXI traffic in
+       flight, then the block reset, an APB read in the first cycle after
+       it, the system bus probe of every cluster, and the full rerun.
+     -
+   * - ``reset_qchannel_traffic``
+     - both
+     - The cores of the last cluster write a region and sleep, while every
+       other core loads from it without pause. The last cluster must accept
+       a Q-channel request, loads while it is stopped must fault, never hang
+       or return a wrong value, and after the restart it must boot again and
+       find its region intact.
+     - DR-10
+
+The mesh programs synchronize their clusters through the host, because
+the barriers of the event unit are per cluster and a spin on a remote word
+would read values whose timing the reference cannot follow. Core 0 of each
+cluster writes ``HOST_IRQ`` once its cores have arrived at barrier 0 and
+waits for a doorbell. When every interrupt line is high, the harness clears
+the interrupt status and rings every doorbell. In lockstep the reference
+sees the same register writes. Without the trace it runs the program
+beforehand, and the harness rings its doorbells whenever all of its harts
+wait. ``mesh_traffic``, ``mesh_fetch`` and ``mesh_vector`` can run in
+lockstep. The reset
+tests and ``mesh_bank`` compare end state only, and ``dma_queue`` and
+``reset_qchannel_traffic`` check themselves.
 
 Softmax cycles are measured by the program. It reads ``mcycle`` right
 before the first ``vle16`` and right after the ``fence`` that follows the
@@ -538,6 +636,14 @@ Known issues
   instructions before it takes the trap, so ``mepc`` is not the
   instruction after the WFI, and the program's next instruction, which
   clears ``mstatus.MIE``, keeps the trap from being taken at all.
+* The mesh tests ``mesh_traffic``, ``mesh_fetch``, ``mesh_read_stall`` and
+  ``mesh_vector`` pass in lockstep on the small build. The large build has
+  run them in end state only. In ``reset_refill`` the cluster left reset only
+  after the refill from before the first ``ndmreset`` had returned, so the
+  epoch aliasing of R-3 could not be provoked at the top level. The
+  four-core barrier and event programs with the last arrival in the same
+  cycle as a DMA completion, and a store and a load of one DRAM word from
+  two clusters, are not yet top-level tests.
 
 Continuous integration
 ----------------------

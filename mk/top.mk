@@ -19,8 +19,8 @@ TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
 	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma
-TOP_TESTS_MESH := mesh_traffic dma_queue mesh_vector mesh_bank reset_refill reset_ndmreset_traffic reset_block_traffic \
-	reset_qchannel_traffic
+TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
+	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
 	counters_abstract
@@ -45,7 +45,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier powe
 	wfi_wake))
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target counters))
 TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
-TOP_MESH_PROGRAMS := mesh_traffic dma_queue mesh_vector mesh_bank mesh_stop
+TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
