@@ -128,7 +128,7 @@ list in the README repeats every row that is not yet covered.
      - The targets are held on the large build. The small build's figures
        are reported.
      - Softmax measurement on the large build in ``make test``
-     - open: the top-level ``softmax_target`` took 309 cycles on a cold row. It now measures a warm second row, not yet run on the large build (small build: 646 cycles warm, 788 to 1049 cold). The vector unit alone takes 237 (``make test-vector``).
+     - open: the top-level ``softmax_target`` took 309 cycles on a cold row. It now measures a warm second row, which takes 258 (cold 296). The vector unit alone takes 237 (``make test-vector``).
    * - DR-13
      - Always-on activity counters use most of the gating allowance.
      - minor
@@ -140,7 +140,7 @@ list in the README repeats every row that is not yet covered.
      - minor
      - The kernel reuses B across eight rows with eight accumulators.
      - ``gemm`` and ``gemm_target`` in ``make test-top``
-     - open: small build 6.26 MACs per cycle per core over the compute loop (78% of its peak), large build not yet run
+     - open: 11.40 MACs per cycle per core over the compute loop (71.2% of peak)
    * - DR-15
      - Both ways' tags in one RAM word let one refill rewrite the other
        way's tag.

@@ -380,7 +380,13 @@ Results
        program test compared in lockstep except ``block_reset`` and the
        Q-channel tests. The tests were run as ``top_run`` runs them, three
        at a time on a shared machine.
-   * - The same 16 tests with ``TOP_TRACE=0``
+   * - The tests of ``make test-top-large`` except the Q-channel tests,
+       seed 1, lockstep
+     - 15 passed, 3 failed
+     - ``gemm_target`` (71.2%), ``softmax_target`` (258 cycles) and
+       ``random_errors_1`` fail, all listed as known issues. ``random_1``
+       to ``random_4`` took 135 s to 371 s of wall time each.
+   * - The same 16 tests of the small build with ``TOP_TRACE=0``
      - 15 passed, 1 failed
      - 190 s of wall time in all, against 233 s in lockstep (22% more).
        The longest test, ``random_errors_1``, took 54 s and 68 s.
@@ -391,15 +397,16 @@ Known issues
 * ``qchannel_deny_error`` fails on both builds. The test reads the trap
   cause that the handler stores before the handler, still being fetched
   from DRAM, can have stored it. The deny and the interrupt come in time.
-* ``softmax_target`` measured 309 cycles on a cold row against the
-  256-cycle target. It now measures the warm second row, which has not yet
-  been run on the large build, so it stays listed.
-* ``gemm_target`` has not yet been run on the large build, and is listed
-  until it has. The small build reaches 78% of its own peak over the
-  compute loop.
-* Lockstep by default has been run on the small build only. The large
-  build's tests, ``random_3``, ``random_4`` and ``random_errors_2`` among
-  them, have not yet run in lockstep.
+* ``softmax_target`` takes 258 cycles on the warm second row against the
+  256-cycle target (296 on the cold first row).
+* ``gemm_target`` reaches 11.40 MACs per cycle per core over the compute
+  loop, 71.2% of peak, against 75%. Per block the B loads, the
+  requantize, the packing and the clearing of the accumulators do not
+  fully overlap the 512 cycles of dot products.
+* ``random_errors_1`` fails in lockstep on the large build. Hart 3 makes a
+  byte store to ``0x8000_7DD1`` in its DRAM window that the reference never
+  makes. It passes with end-state comparison, and has not yet been
+  diagnosed.
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9),
   the clock-gating measurement (DR-13) and a Q-channel request with vector
   work queued (R-2) have no top-level test yet.
