@@ -382,7 +382,7 @@ Results
        at a time on a shared machine.
    * - The tests of ``make test-top-large`` except the Q-channel tests,
        seed 1, lockstep
-     - 15 passed, 3 failed
+     - 14 passed, 3 failed
      - ``gemm_target`` (71.2%), ``softmax_target`` (258 cycles) and
        ``random_errors_1`` fail, all listed as known issues. ``random_1``
        to ``random_4`` took 135 s to 371 s of wall time each.
