@@ -53,9 +53,16 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 
 elab: $(addprefix elab-,$(BUILDS))
 
+# Every module is checked on both builds. The flattened design, which adds
+# loops and drivers across module boundaries, is checked on the small build
+# only, because flattening the large one costs about 20 CPU-minutes in one
+# Yosys job, and the two builds share every module.
+elab_scripts_large := syn/elab_checks.ys
+elab_scripts_small := syn/elab_checks.ys syn/elab_flat.ys
+
 $(addprefix elab-,$(BUILDS)): elab-%:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); script syn/elab_checks.ys"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); $(foreach script,$(elab_scripts_$*),script $(script);)"
 	@echo "elab-$*: 1 passed, 0 failed"
 
 # The longest suites go first, so that parallel jobs finish together

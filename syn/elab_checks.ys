@@ -7,7 +7,4 @@ opt_clean
 select -assert-none t:$dlatch t:$adlatch t:$dlatchsr %u %u fm_clock_gate*/* %d
 
 check -assert
-flatten
-opt_clean
-check -assert
 stat

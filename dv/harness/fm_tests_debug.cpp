@@ -821,7 +821,9 @@ uint32_t check_instret(Sim &sim, ProgramRun &run, const std::string &block, cons
 
 std::unique_ptr<ProgramRun> run_counters(Sim &sim, const Options &options) {
   start(sim, 1500000);
-  std::unique_ptr<ProgramRun> run(new ProgramRun(sim, program_path(options, "top/counters")));
+  // End state only. Cores 0 and 1 hand over through flags in memory, and the
+  // number of times a spin loop polls one depends on timing.
+  std::unique_ptr<ProgramRun> run(new ProgramRun(sim, program_path(options, "top/counters"), true, false));
   run->boot(cluster_harts(0));
   const uint32_t code = run->finish(600000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));

@@ -121,6 +121,9 @@ counters_block3_end:
   # Block 5: LMUL 8 additions back to back, more than the vector issue
   # queue holds
   vsetvli t1, zero, e32, m8, tu, mu
+  # Defined sources, because vector registers are not reset
+  vmv.v.i v16, 1
+  vmv.v.i v24, 2
   .option push
   .option norvc
   .balign 32
@@ -138,6 +141,8 @@ counters_block5_end:
   vsetivli zero, 4, e32, m1, tu, mu
 
   # Block 4: the same kinds of work with every counter inhibited
+  vmv.v.i v2, 3
+  vmv.v.i v3, 4
   li t1, COUNTER_BITS
   csrw mcountinhibit, t1
   counters_read s0, s1, s2, s3, s4, s5, s6, s7

@@ -1,0 +1,5 @@
+# Loops and drivers across module boundaries, on the flattened design
+flatten
+opt_clean
+check -assert
+stat
