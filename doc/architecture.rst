@@ -151,7 +151,7 @@ counted until ``i_posted_ack``.
 
 Nothing younger than the write-back instruction reaches the data port while
 that instruction may still trap or redirect (an exception, a blocking
-access, a CSR instruction, MRET, FENCE, FENCE.I, an interrupt or halt
+access, a CSR instruction, MRET, WFI, FENCE, FENCE.I, an interrupt or halt
 bubble, or a vector instruction that may still fail its vstart check). This
 is a registered condition, so ``o_dmem_valid`` never depends on a response.
 
@@ -167,6 +167,13 @@ interrupts in between is honoured. A blocking load that waits at write-back
 raises ``o_dmem_cancel`` while an enabled interrupt is pending or a halt is
 requested. A cancelled response traps or halts at the load, which then runs
 again.
+
+A WFI sleeps at write-back while the next two instructions wait in execute
+and memory. When an interrupt becomes pending, or a halt or a step is
+requested, the WFI retires and flushes them. The bubble then goes in ahead
+of the instruction after the WFI, and ``mepc`` (or ``dpc``) points at it.
+Every CSR write flushes the same way, so an interrupt that a write to
+``mstatus`` or ``mie`` enables is taken before the next instruction.
 
 Single step arms after resume. The first instruction that enters execute is
 followed by a halt bubble, and if that instruction traps, the hart halts at

@@ -109,7 +109,9 @@ module fm_core_memory
     wb_blocks_younger = 1'b0;
     if (i_wb_valid) begin
       if (i_wb.bubble != BUBBLE_NONE || i_wb.ctrl.exc || i_wb.blocking) wb_blocks_younger = 1'b1;
-      if (i_wb.ctrl.op inside {OP_CSR, OP_MRET, OP_FENCE, OP_FENCE_I}) wb_blocks_younger = 1'b1;
+      if (i_wb.ctrl.op inside {OP_CSR, OP_MRET, OP_WFI, OP_FENCE, OP_FENCE_I}) begin
+        wb_blocks_younger = 1'b1;
+      end
       if (i_wb.ctrl.op == OP_VECTOR && (i_wb.vinfo.needs_vstart0 || i_wb.vinfo.scalar_result)) begin
         wb_blocks_younger = 1'b1;
       end

@@ -208,8 +208,12 @@ module fm_core_writeback
           o_redirect_pc = i_mepc;
         end
         OP_WFI: begin
+          // The wake flushes the two younger instructions in execute and
+          // memory, so that an interrupt or halt bubble goes in ahead of them
+          // and is taken with mepc at the instruction after the WFI.
           if (i_irq_pending || i_debug_halt_req || i_step) begin
             o_retire = 1'b1;
+            o_flush  = 1'b1;
           end else begin
             o_ready = 1'b0;
             o_sleeping = 1'b1;
