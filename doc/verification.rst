@@ -533,11 +533,13 @@ Known issues
 * ``power_barrier_activity`` fails on both builds because no clock gates
   are applied inside the clusters yet, so sleeping cores, their vector
   units and the idle DMA keep counting enabled cycles.
-* ``wfi_interrupt`` and ``wfi_bus_error`` pass on the small build but have
-  not been run on the large build since the fix. A core that a pending
-  enabled interrupt woke from WFI used to run on for two more instructions
-  before it took the trap. The WFI now flushes them when it wakes, and the
-  core programs ``wfi_irq_boundary`` and ``irq_enable_boundary``
+* ``wfi_bus_error`` fails on the large build. Not every core leaves WFI
+  within 20000 cycles of the error responses being released (seeds 1 to
+  3), and the cause is not yet known. It passes on the small build, and
+  ``wfi_interrupt`` passes on both. A core that a pending enabled
+  interrupt woke from WFI used to run on for two more instructions before
+  it took the trap. The WFI now flushes them when it wakes, and the core
+  programs ``wfi_irq_boundary`` and ``irq_enable_boundary``
   (``make test-core``) check that the trap comes at the instruction after
   the WFI or after the CSR write that enables it.
 
