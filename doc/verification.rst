@@ -535,8 +535,12 @@ Known issues
   units and the idle DMA keep counting enabled cycles.
 * ``wfi_bus_error`` fails on the large build. Not every core leaves WFI
   within 20000 cycles of the error responses being released (seeds 1 to
-  3), and the cause is not yet known. It passes on the small build, and
-  ``wfi_interrupt`` passes on both. A core that a pending enabled
+  3). The test holds every OKAY write response until all four cores have
+  stored ``wfi_woken``, and each core makes at least four DRAM stores by
+  then, which seems to be more than the memory path keeps outstanding. A
+  copy of the program with two such stores per core passes on the large
+  build, ``mcause`` and ``mepc`` included. It passes on the small build,
+  and ``wfi_interrupt`` passes on both. A core that a pending enabled
   interrupt woke from WFI used to run on for two more instructions before
   it took the trap. The WFI now flushes them when it wakes, and the core
   programs ``wfi_irq_boundary`` and ``irq_enable_boundary``
