@@ -638,14 +638,6 @@ Known issues
 * ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9)
   and the clock-gating and GEMM measurements (DR-13, DR-14) have no
   top-level test yet.
-* ``power_barrier_activity`` fails on both builds because no clock gates
-  are applied inside the clusters yet, so sleeping cores, their vector
-  units and the idle DMA keep counting enabled cycles.
-* ``wfi_interrupt`` and ``wfi_bus_error`` fail on both builds. A core that
-  a pending enabled interrupt wakes from WFI runs on for two more
-  instructions before it takes the trap, so ``mepc`` is not the
-  instruction after the WFI, and the program's next instruction, which
-  clears ``mstatus.MIE``, keeps the trap from being taken at all.
 * The mesh tests ``mesh_traffic``, ``mesh_fetch``, ``mesh_read_stall`` and
   ``mesh_vector`` pass in lockstep on the small build. The large build has
   run them in end state only. In ``reset_refill`` the cluster left reset only

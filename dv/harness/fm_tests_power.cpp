@@ -341,6 +341,8 @@ class WakeProgram {
   Sim &sim_;
 };
 
+constexpr uint64_t kErrorLead = 1000;
+
 std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
   sim.dram.settings.randomize(sim.env.random);
   const bool error = mode == WakeMode::kBusError;
@@ -361,13 +363,17 @@ std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
   }
   const uint64_t woken_at = sim.env.cycle;
   if (error) {
+    // The OKAY responses stay held long enough for the error responses to
+    // go first, and are then released, because a core's flag store cannot
+    // issue while 16 held writes fill every AXI write ID.
     sim.dram.hold_writes = false;
+    sim.run(kErrorLead);
+    sim.dram.hold_okay_writes = false;
   } else {
     sim.apb_write(apb_doorbell(0), kWakeDoorbell);
   }
   sim.wait([&] { return program.count("wfi_woken") == kBuild.cores; }, 20000, "every core to leave WFI");
   const uint64_t wake = sim.env.cycle - woken_at;
-  sim.dram.hold_okay_writes = false;
 
   const uint32_t code = program.run.finish(400000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));
