@@ -777,6 +777,8 @@ been written.
      - Decode into micro-ops, in-order dispatch, completions to the core
    * - ``fm_vsb``
      - Scoreboard with element-group chaining
+   * - ``fm_vbank_arbiter``
+     - Register-file bank ports and write-port bookings
    * - ``fm_vpipe``
      - Group sequencer of one arithmetic pipe (ALU, multiply, NLU)
    * - ``fm_valu_ctrl``
@@ -865,15 +867,89 @@ it, and runs one group behind the load.
 Lanes
 ~~~~~
 
-We gave every pipe its own read ports and its own write port on the flop
-array instead of banking it: the ALU has two read ports, the multiply pipe
-three (the third is the accumulator of ``vmacc`` and the dot products), the
-NLU one, and the VLSU two (store data and indices). Five write ports carry
-bit enables, and the scoreboard guarantees that no two of them ever write
-the same bit in one cycle (``p_no_write_collision``). A dot product at full
-rate, a load and a store therefore never wait for a port. This costs area,
-and banking the slice by word parity would be the first thing to try if the
-lane comes out too large.
+Each lane keeps its 64-word slice of the register file in two banks of
+flops, and the pipes of the lane share the banks' ports. The sequencer side
+decides every cycle which pipe gets which port, and since all lanes run the
+same groups, one decision serves every lane.
+
+Register-file banks
+~~~~~~~~~~~~~~~~~~~
+
+Word ``w`` of the slice (word ``2N + g`` is group ``g`` of register ``vN``)
+sits in bank ``w mod 2`` at row ``w div 2``. Bank 0 therefore holds the
+even element groups of every register group and bank 1 the odd ones, and
+the row is the register number. A pipe that issues one group per cycle
+alternates between the banks, and all operands of one group (``vs2``,
+``vs1`` and ``vd`` of group ``g``) are in the same bank.
+
+Each bank has four read ports and two write ports. Every port has a fixed
+set of users:
+
+.. list-table:: Bank ports
+   :header-rows: 1
+
+   * - Port
+     - Users, highest priority first
+   * - R0
+     - multiply ``vs2``, ALU ``vs2``
+   * - R1
+     - VLSU index, multiply ``vs1``, ALU ``vs1``
+   * - R2
+     - multiply ``vd`` (accumulator of ``vmacc`` and the dot products),
+       NLU ``vs2``
+   * - R3
+     - VLSU store data
+   * - W0
+     - VLSU load data
+   * - W1
+     - ALU, multiply, NLU and the reduction result, by reservation
+
+The mask register ``v0`` is read through its own wires (row 0 of both
+banks) by the mask units and does not use a port.
+
+The port rules are:
+
+* A pipe issues a group only if every read port it needs, in the bank of
+  that group, is not wanted in the same cycle by a higher-priority pipe
+  that is free to issue. Otherwise it waits a cycle. Free to issue means
+  that the scoreboard lets the pipe go, so a pipe that waits for data never
+  blocks a port.
+* W1 is booked when a group issues. The ALU writes two cycles after issue,
+  the multiply pipe seven and the NLU nine, and the reduction result comes
+  ``ALU_WRITE_DELAY + log2(4 * LANES) + 2`` cycles after the last group
+  of a reduction (8 in the large build, 7 in the small one), always into
+  bank 0 of lane 0. A group issues only if W1 of its bank is free in its
+  write cycle. Two pipes that would book the same cycle at once (the
+  multiply pipe and a reduction in the small build) are ordered NLU,
+  multiply, ALU. A compare writes a mask word whose bank does not follow the group,
+  so it books W1 of both banks.
+* W0 belongs to the VLSU, so a load never waits for a write port and its
+  commit never has to stall.
+* The scoreboard still guarantees that W0 and W1 never write the same bit in
+  one cycle.
+
+A dot product at full rate uses R0, R1 and R2 of one bank and W1 of one
+bank per cycle. A unit-stride or strided store uses R3 and a load uses W0.
+None of the three shares a port with another, so they run together without
+waiting, whatever registers they use. An indexed store adds its index read
+on R1, which it gets ahead of the dot product when both are in the same
+bank.
+
+Conflicts happen between arithmetic pipes. For example, ``vadd.vv`` and
+``vmul.vv`` that start in the same cycle both want R0 of bank 0. The ALU
+waits one cycle, and from then on the two pipes are in opposite banks
+because each moves to the other bank with every group. In the softmax
+kernel the only shared port is W1: a ``vwredsum`` result can fall in the
+same cycle as an exponential group for bank 0, and one of them then issues
+a cycle later.
+
+Bank grants and W1 bookings are made by ``fm_vbank_arbiter`` next to the
+scoreboard, and its stall joins the scoreboard hazard of each pipe. The
+lane asserts that no port has two users in a cycle (``p_one_w1_writer``)
+and that the pipes never write the same bit in one cycle.
+
+Datapaths
+~~~~~~~~~
 
 The ALU slices a word into four byte, two halfword and one word slice and
 picks the result by SEW. It does add, subtract, logic, shifts, min and max,
@@ -905,8 +981,9 @@ one lane with a bit enable in the third cycle. ``vcpop.m``, ``vfirst.m`` and
 Load-store unit
 ~~~~~~~~~~~~~~~
 
-The VLSU works one memory instruction at a time. Its generator
-(``fm_vlsu_gen``) has four stages: read store data and indices from the
+The VLSU keeps up to two memory instructions in flight, as described
+below. Its generator (``fm_vlsu_gen``) works on one of them at a time and
+has four stages: read store data and indices from the
 lanes (with the scoreboard check), form addresses and byte enables, check
 the elements and cut the batch at the first fault, and offer the batch to
 the port queues. The check has a stage of its own because the PMP compares
@@ -936,9 +1013,65 @@ first failing element. The register-file write and the matching write front
 leave the commit logic through one register, so they reach the lanes and the
 scoreboard in the same cycle, one cycle after the commit. Each row also
 keeps the active bytes of its group, which the word-mode writes use instead
-of working them out again from the mask. The next memory instruction starts only after every request of the
-current one has been granted, which covers the rule for overlapping vector
-accesses.
+of working them out again from the mask.
+
+Memory instructions in flight
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An instruction leaves the generator when it has pushed its last batch into
+the port queues. It then drains: its requests wait in the queues, its
+responses land in the rows and its rows commit. While it drains, the next
+memory instruction can enter the generator, so the VLSU holds at most two
+instructions, one generating and one draining. The four response rows are
+shared, every row records which of the two it belongs to, and rows commit in
+order, which is program order. ``o_vdone`` and ``o_vmem_retire`` therefore
+also come in program order.
+
+A younger instruction Y enters the generator while an older X drains unless
+one of these holds:
+
+* X or Y is serialized. Y then waits until X is done. Only a serialized
+  instruction can fault or go to the network, and every indexed access is
+  serialized, so faults, remote responses and ``vsoxei`` never share the
+  VLSU with another instruction.
+* At least one of X and Y is a store and their word ranges overlap. Y then
+  waits until every request of X has been granted, that is until no port
+  queue holds an entry of X.
+
+Two loads never wait for each other. The word range of a unit-stride access
+runs from the word of its element ``vstart`` to the word of its last byte.
+For a strided access the VLSU forms ``(vl - 1) * stride`` as two 16 x 9
+partial products in its decode stage and takes the lower and upper end
+according to the sign of the stride. A fast-path range never wraps, because
+the core checked that it lies in the local shared memory.
+
+The rule is enough because each lane's queue keeps its own requests in
+order, and a bank performs the requests it grants in the order it grants
+them. What can go wrong is only across lanes. Take ``vse32.v v16, (a0)``
+followed by ``vle32.v v8, (a0+4)`` with ``vl`` = 16. Lane 0's store request
+for ``a0+4`` may still be waiting for a busy bank when lane 1 would fetch
+the same word for the load, so the load waits until the store's last
+request is granted. With ``vle32.v v8, (a0+64)`` instead the ranges are
+disjoint and the load is generated right behind the store.
+
+Ordering against the rest of the hart is unchanged. The sequencer holds a
+vector memory instruction while an older scalar store is unacknowledged,
+and FENCE waits in the core until the VLSU is empty.
+
+A trap stays precise because a faulting instruction is serialized and
+therefore alone in the VLSU. No younger memory instruction has sent a
+request when the fault is found, and the core issues nothing after a
+serialized instruction until it is reported. A younger fast-path
+instruction can only ever be behind an older fast-path one, and those
+cannot fault.
+
+The register-file side needs nothing new. The scoreboard orders X and Y
+where they share a register, and each instruction moves its own write front
+as its rows commit.
+
+The RTL does not overlap instructions yet. It finishes one memory
+instruction, including its last commit, before it takes the next, which
+meets the rules above but loses the overlap.
 
 In a serialized instruction the generator checks every active element
 (alignment, address map, PMP) and cuts the batch at the first faulting one,

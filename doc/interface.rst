@@ -689,6 +689,11 @@ completions.
        outstanding read, wait in the AXI bridge.
    * - A vector store then an overlapping vector load of one hart
      - The load sees the store's data.
+   * - A vector load then an overlapping vector store of one hart
+     - The load returns the data from before the store.
+   * - Two vector memory instructions of one hart that touch different
+       words
+     - Their requests can interleave on the lane ports in any order.
    * - An ordered indexed store (``vsoxei``) with equal indices
      - The element with the higher index is written last.
    * - An unordered indexed store (``vsuxei``) with equal indices
