@@ -337,6 +337,33 @@ module fm_vlane
         (i_nlu_write.bits != '0) |-> nlu_result_valid && (nlu_result_tag[7:2] == i_nlu_write.addr);
   endproperty
   assert property (p_nlu_write_aligned);
+
+  // A pipe is valid only for a group the sequencer issued the cycle before
+  property p_alu_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) alu_valid_r |-> $past(i_alu.valid);
+  endproperty
+  assert property (p_alu_issued);
+
+  property p_mul_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> $past(i_mul.valid);
+  endproperty
+  assert property (p_mul_issued);
+
+  property p_nlu_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) nlu_valid_r |-> $past(i_nlu.valid);
+  endproperty
+  assert property (p_nlu_issued);
+
+  // Operand isolation of idle pipes
+  property p_held(load, value);
+    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(value);
+  endproperty
+
+  assert property (p_held(i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r,
+                                        alu_active_r, alu_mask_r}));
+  assert property (p_held(alu_valid_r, alu_result_r));
+  assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
+  assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));
 `endif
 
 endmodule

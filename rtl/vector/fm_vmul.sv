@@ -225,4 +225,43 @@ module fm_vmul
 
   assign o_valid = valid_r[SETS-1];
 
+`ifndef SYNTHESIS
+  // Operand isolation: a stage's registers hold while no group passes
+  property p_stage_held(load, value);
+    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(value);
+  endproperty
+
+  // Packed copies, because Verilator cannot take $stable of an unpacked element
+  logic [SETS-1:0][$bits(operands_t)-1:0] operands_held;
+  logic [3:0][31:0] result_held;
+  logic [1:0][33:0] q0_held;
+  logic [33:0] q1_held;
+  logic [1:0][34:0] middle_held;
+  logic [33:0] q3_held;
+
+  for (genvar set = 0; set < SETS; set++) begin : g_operands_held
+    assign operands_held[set] = operands_r[set];
+    if (set == 0) begin : g_first
+      assert property (p_stage_held(i_valid, operands_held[set]));
+    end else begin : g_later
+      assert property (p_stage_held(valid_r[set-1], operands_held[set]));
+    end
+  end
+
+  for (genvar stage = 0; stage < 4; stage++) begin : g_result_held
+    assign result_held[stage] = result_r[stage];
+    assert property (p_stage_held(valid_r[stage+1], result_held[stage]));
+  end
+
+  assign q0_held = {q0_r[1], q0_r[0]};
+  assign q1_held = q1_r[0];
+  assign middle_held = {middle_r[1], middle_r[0]};
+  assign q3_held = q3_r[2];
+
+  assert property (p_stage_held(i_valid, {byte_product_1_r, q0_held[0]}));
+  assert property (p_stage_held(valid_r[0], {q1_held, q0_held[1], byte_product_2_r, dot_sum_2_r}));
+  assert property (p_stage_held(valid_r[3], {middle_held[0], requant_5_r}));
+  assert property (p_stage_held(valid_r[4], {low_6_r, carry_6_r, middle_held[1], q3_held}));
+`endif
+
 endmodule
