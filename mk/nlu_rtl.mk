@@ -27,8 +27,8 @@ test-nlu: $(NLU_RTL_BUILD)/Vtb_nlu
 	  line=$$(grep -E '^nlu: [0-9]+ passed' $$log | tail -1); \
 	  if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
 	  grep -E 'FAIL|Error|Assertion' $$log | head -20; \
-	  passed=$$((passed + $$(echo "$$line" | awk '{print $$2}'))); \
-	  failed=$$((failed + $$(echo "$$line" | awk '{print $$4}'))); \
+	  passed=$$((passed + $$(echo "$$line" | awk '{print $$2 + 0}'))); \
+	  failed=$$((failed + $$(echo "$$line" | awk '{print $$4 + 0}'))); \
 	done; \
 	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
 	echo "nlu: $$passed passed, $$failed failed"; \
