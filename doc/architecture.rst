@@ -738,7 +738,11 @@ neighbours, the top-bit range, and an even sweep). Directed cases cover the
 all-equal softmax row, zero variance, the leading one in bit 31, each GELU
 breakpoint and its neighbours, and the saturating ends, each also checked
 against the numbers given in the specification. Random mixed operations with
-bubbles and 40 resets with elements in flight close the run.
+bubbles and 40 resets with elements in flight close the run. Assertions in
+the unit check operand isolation: every stage register holds its value in a
+cycle in which no element that uses it passes. A stage that loaded on the
+wrong condition would keep the results right and only cost power, so only
+these assertions can see it.
 
 .. list-table:: Results
    :header-rows: 1
@@ -1142,12 +1146,19 @@ mode) and remote random traffic; compares whose mask destination is a
 source register or ``v0``; an indexed load over its own indices with a late
 error at element 2, restarted from ``vstart`` = 2 and compared with what an
 undisturbed load gives (16-bit and 32-bit data, ordered and unordered); back-to-back dot products; the softmax
-sequence on three rows; and a reset in the middle of traffic followed by a
-load in the first cycle after it. A monitor checks every cycle that
+sequence on three rows; 64 dot products beside LMUL=4 loads and stores, none
+of which may wait for a bank port; and a
+reset in the middle of traffic followed by a load in the first cycle after
+it. A monitor checks every cycle that
 ``o_trace_vstore`` holds exactly the store requests that the two port
-models accept.
+models accept. Assertions in the lanes check that a pipe is valid
+only for a group issued in the cycle before (a pipe that comes out of reset
+valid would otherwise push one stray group through its stages), that the
+operand and stage registers of idle pipes hold their value, that each bank
+has at most one arithmetic writer per cycle, and that every such write falls
+in a cycle booked for it.
 
-.. list-table:: Measured results (seeds 1 to 3)
+.. list-table:: Measured results (``make test-vector``, seeds 1 and 2)
    :header-rows: 1
 
    * - Measurement
@@ -1156,9 +1167,19 @@ models accept.
    * - Dot products, 64 x ``vdot4.vv`` at LMUL=1
      - 128 cycles, 16 INT8 MACs per cycle
      - 128 cycles, 8 INT8 MACs per cycle
+   * - Dot products, 64 x ``vdot4.vv`` beside LMUL=4 loads and stores
+     - 212 to 214 cycles, no bank-port wait
+     - 207 to 209 cycles, no bank-port wait
    * - Softmax of a 256-element Q7.8 row, first load to last store
      - 237 cycles (target 256)
-     - 488 cycles (no target)
+     - 491 cycles (no target)
+
+Dot products beside memory instructions do not reach one every two cycles.
+The bank ports are not the reason, because no pipe waited for one. We
+suspect the scoreboard, whose eight entries retire in order behind each
+load and store, or the VLSU, which still runs one memory instruction at a
+time, but have not measured which. The banks cost the small build's softmax
+three cycles (488 before them). The large build's figures did not change.
 
 Mesh, network interface and memory tile
 ---------------------------------------

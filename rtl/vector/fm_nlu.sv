@@ -454,7 +454,9 @@ module fm_nlu
 
   // Operand isolation: a stage's registers hold unless an element that uses them passes
   property p_stage_held(load, value);
-    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(value);
+    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(
+        value
+    );
   endproperty
 
   // Packed copies, because Verilator cannot take $stable of an unpacked element
@@ -487,8 +489,9 @@ module fm_nlu
   // Stage 1
   assert property (p_stage_held(i_valid, control_held[1]));
   assert property (p_stage_held(i_valid && uses_exp(i_op), exp_diff_r));
-  assert property (p_stage_held(i_valid && uses_norm(i_op),
-                                {norm_source_r, norm_lead1_r, norm_zero1_r}));
+  assert property (p_stage_held(
+      i_valid && uses_norm(i_op), {norm_source_r, norm_lead1_r, norm_zero1_r}
+  ));
   assert property (p_stage_held(i_valid && uses_element(i_op), element_held[1]));
   assert property (p_stage_held(i_valid && uses_gelu(i_op), gelu_segment_held[1]));
 
@@ -496,39 +499,67 @@ module fm_nlu
   for (genvar stage = 2; stage <= 4; stage++) begin : g_middle_held
     assert property (p_stage_held(valid_r[stage-1], control_held[stage]));
     assert property (p_stage_held(valid_r[stage-1] && uses_norm(op_r[stage-1]), norm_held[stage]));
-    assert property (p_stage_held(valid_r[stage-1] && uses_element(op_r[stage-1]),
-                                  element_held[stage]));
-    assert property (p_stage_held(valid_r[stage-1] && uses_gelu(op_r[stage-1]),
-                                  gelu_segment_held[stage]));
+    assert property (p_stage_held(
+        valid_r[stage-1] && uses_element(op_r[stage-1]), element_held[stage]
+    ));
+    assert property (p_stage_held(
+        valid_r[stage-1] && uses_gelu(op_r[stage-1]), gelu_segment_held[stage]
+    ));
   end
   assert property (p_stage_held(valid_r[1] && uses_exp(op_r[1]), exp_scaled_r));
   assert property (p_stage_held(valid_r[2] && uses_exp(op_r[2]), {exp_frac_r, exp_k3_r}));
-  assert property (p_stage_held(valid_r[3] && uses_exp(op_r[3]),
-                                {exp_square_r, exp_numerator_base_r, exp_denominator_base_r,
-                                 exp_k4_r}));
+  assert property (p_stage_held(
+      valid_r[3] && uses_exp(
+          op_r[3]
+      ),
+      {
+        exp_square_r, exp_numerator_base_r, exp_denominator_base_r, exp_k4_r
+      }
+  ));
 
   // Stage 5
   assert property (p_stage_held(valid_r[4], control_held[5]));
-  assert property (p_stage_held(valid_r[4] && (uses_exp(op_r[4]) || uses_norm(op_r[4])),
-                                {table_value_r, table_slope_r, table_position_r}));
-  assert property (p_stage_held(valid_r[4] && (uses_exp(op_r[4]) || uses_element(op_r[4])),
-                                factor_held[5]));
+  assert property (p_stage_held(
+      valid_r[4] && (uses_exp(
+          op_r[4]
+      ) || uses_norm(
+          op_r[4]
+      )),
+      {
+        table_value_r, table_slope_r, table_position_r
+      }
+  ));
+  assert property (p_stage_held(
+      valid_r[4] && (uses_exp(op_r[4]) || uses_element(op_r[4])), factor_held[5]
+  ));
   assert property (p_stage_held(valid_r[4] && uses_exp(op_r[4]), scale_k_held[5]));
   assert property (p_stage_held(valid_r[4] && uses_norm(op_r[4]), scale_norm_held[5]));
   assert property (p_stage_held(valid_r[4] && uses_gelu(op_r[4]), gelu_segment_held[5]));
 
   // Stage 6
   assert property (p_stage_held(valid_r[5], control_held[6]));
-  assert property (p_stage_held(valid_r[5] && (uses_exp(op_r[5]) || uses_norm(op_r[5]) ||
-                                               uses_gelu(op_r[5])), {mantissa_r, addend_r}));
-  assert property (p_stage_held(valid_r[5] && (uses_exp(op_r[5]) || uses_element(op_r[5])),
-                                factor_held[6]));
+  assert property (p_stage_held(
+      valid_r[5] && (uses_exp(
+          op_r[5]
+      ) || uses_norm(
+          op_r[5]
+      ) || uses_gelu(
+          op_r[5]
+      )),
+      {
+        mantissa_r, addend_r
+      }
+  ));
+  assert property (p_stage_held(
+      valid_r[5] && (uses_exp(op_r[5]) || uses_element(op_r[5])), factor_held[6]
+  ));
   assert property (p_stage_held(valid_r[5] && uses_exp(op_r[5]), scale_k_held[6]));
   assert property (p_stage_held(valid_r[5] && uses_norm(op_r[5]), scale_norm_held[6]));
 
   // Stages 7 and 8
-  assert property (p_stage_held(valid_r[6], {control_held[7], product_r, shift_r, clamp_r,
-                                             special_r, special_value_r}));
+  assert property (p_stage_held(
+      valid_r[6], {control_held[7], product_r, shift_r, clamp_r, special_r, special_value_r}
+  ));
   assert property (p_stage_held(valid_r[7], {control_held[8], result_r}));
 `endif
 

@@ -56,7 +56,10 @@ module fm_vector
   uop_t uop;
   logic [3:0] uop_ready;
   sb_query_t [3:0] query;
+  logic [3:0] sb_hazard;
   logic [3:0] hazard;
+  logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] read_row;
+  logic [VRF_BANKS-1:0] w1_booked;
   sb_read_update_t [3:0] read_update;
   sb_event_t [3:0] mask_read;
   sb_write_update_t [3:0] write_update;
@@ -113,7 +116,7 @@ module fm_vector
       .o_uop                 (uop),
       .i_uop_ready           (uop_ready),
       .i_query               (query),
-      .o_hazard              (hazard),
+      .o_hazard              (sb_hazard),
       .i_read_update         (read_update),
       .i_mask_read           (mask_read),
       .i_write_update        (write_update),
@@ -123,6 +126,19 @@ module fm_vector
       .o_vdone               (o_vdone),
       .o_idle                (o_idle),
       .o_stall               (o_perf_vstall)
+  );
+
+  // Register-file bank ports of all lanes
+  fm_vbank_arbiter #(
+      .LANES(LANES)
+  ) u_bank_arbiter (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_query    (query),
+      .i_sb_hazard(sb_hazard),
+      .o_hazard   (hazard),
+      .o_read_row (read_row),
+      .o_w1_booked(w1_booked)
   );
 
   // ALU pipe with the mask unit and the reduction tree
@@ -283,6 +299,7 @@ module fm_vector
         .o_lsu_index      (lsu_index[lane]),
         .i_lsu_write      (lsu_write[lane]),
         .i_scalar_write   ((lane == 0) ? alu_scalar_write : '0),
+        .i_read_row       (read_row),
         .o_v0             (v0[lane])
     );
   end
@@ -298,6 +315,23 @@ module fm_vector
         o_idle |-> (o_tcdm_req_valid == '0) && !o_ni_req_valid && !o_vdone_valid;
   endproperty
   assert property (p_idle_exact);
+
+  // An arithmetic write reaches a bank only in a cycle that was booked for it
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_booking_checks
+    for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
+      logic arithmetic_write;
+      assign arithmetic_write =
+          ((alu_write[lane].bits != '0) && (alu_write[lane].addr[0] == 1'(bank))) ||
+          ((mul_write[lane].bits != '0) && (mul_write[lane].addr[0] == 1'(bank))) ||
+          ((nlu_write[lane].bits != '0) && (nlu_write[lane].addr[0] == 1'(bank))) ||
+          ((lane == 0) && (alu_scalar_write.bits != '0) && (alu_scalar_write.addr[0] == 1'(bank)));
+
+      property p_w1_booked;
+        @(posedge i_clk) disable iff (!i_rst_n) arithmetic_write |-> w1_booked[bank];
+      endproperty
+      assert property (p_w1_booked);
+    end
+  end
 
   // A trace record stands for a store that a port accepted in the same cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_trace_checks

@@ -7,6 +7,15 @@ package fm_vector_pkg;
   localparam int VADDR_W = $clog2(VRF_WORDS);
   localparam int VFRONT_W = VADDR_W + 1;
 
+  // Two banks by word parity, the row is the register number
+  localparam int VRF_BANKS = 2;
+  localparam int VROW_W = VADDR_W - 1;
+  localparam int VRF_READ_PORTS = 4;
+  localparam int READ_A = 0;
+  localparam int READ_B = 1;
+  localparam int READ_C = 2;
+  localparam int READ_STORE = 3;
+
   // Element groups of one register group (LMUL 8, two per register)
   localparam int MAX_GROUPS = 8 * LANE_VREG_WORDS;
   localparam int GROUP_W = $clog2(MAX_GROUPS + 1);
@@ -149,12 +158,15 @@ package fm_vector_pkg;
     logic [VFRONT_W-1:0] hi;
   } vrange_t;
 
-  // Scoreboard query of one pipe for the group it is about to issue
+  // Scoreboard query of one pipe for the group it is about to issue, with the
+  // banks its group writes through W1 and whether it ends a reduction
   typedef struct packed {
-    logic               valid;
-    logic [SB_ID_W-1:0] id;
-    vrange_t [2:0]      reads;
-    vrange_t            write;
+    logic                 valid;
+    logic [SB_ID_W-1:0]   id;
+    vrange_t [2:0]        reads;
+    vrange_t              write;
+    logic [VRF_BANKS-1:0] write_banks;
+    logic                 reduce_last;
   } sb_query_t;
 
   // Frontier moves reported by a pipe

@@ -1,10 +1,11 @@
-// Vector lane: register-file slice, ALU, multiply pipe and non-linear unit
+// Vector lane: register-file banks, ALU, multiply pipe and non-linear unit
 //
 // The slice holds 64 bits of each of the 32 vector registers as 64 words in
-// flops. Every pipe has its own read ports and its own write port, so a dot
-// product at full rate, a load and a store never wait for each other. The
-// pipes' controllers sit in the sequencer and drive every lane alike, and the
-// lane only adds its own element enables.
+// two banks of flops, even words in bank 0 and odd words in bank 1. The banks'
+// read rows and write-port bookings are decided in front of the lanes for all
+// of them, so the lane only picks each operand from its port in the bank of
+// its word. The pipes' controllers also sit in front and drive every lane
+// alike, and the lane adds its own element enables.
 module fm_vlane
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -39,16 +40,24 @@ module fm_vlane
     output logic       [       31:0] o_lsu_index,
     input  vrf_write_t               i_lsu_write,
 
-    // Reduction results and vmv.s.x
+    // Reduction results
     input vrf_write_t i_scalar_write,
+
+    // Row of every bank read port, granted in front of the lanes
+    input logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] i_read_row,
 
     output logic [LANE_VREG_WORDS-1:0][31:0] o_v0
 );
 
   localparam int PORTS = 5;
+  localparam int SHARED = 4;
 
-  logic [31:0] vrf_r[VRF_WORDS];
+  logic [31:0] bank_r[VRF_BANKS][NUM_VREGS];
+  logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][31:0] port_data;
   vrf_write_t [PORTS-1:0] writes;
+  vrf_write_t [VRF_BANKS-1:0] w0;
+  vrf_write_t [VRF_BANKS-1:0] w1;
+  logic [VRF_BANKS-1:0][SHARED-1:0] w1_select;
 
   // ALU pipe registers
   logic alu_valid_r;
@@ -83,7 +92,7 @@ module fm_vlane
   logic nlu_result_valid;
   logic [7:0] nlu_result_tag;
 
-  // Register file
+  // Register-file writes
   always_comb begin
     writes[0] = i_alu_write;
     if (!i_alu_write_mask) writes[0].data = alu_result_r;
@@ -91,26 +100,70 @@ module fm_vlane
     writes[1].data = mul_result;
     writes[2] = i_nlu_write;
     writes[2].data = nlu_result;
-    writes[3] = i_lsu_write;
-    writes[4] = i_scalar_write;
+    writes[3] = i_scalar_write;
+    writes[4] = i_lsu_write;
   end
 
-  always_ff @(posedge i_clk) begin
-    for (int port = 0; port < PORTS; port++) begin
-      for (int bit_index = 0; bit_index < 32; bit_index++) begin
-        if (writes[port].bits[bit_index]) begin
-          vrf_r[writes[port].addr][bit_index] <= writes[port].data[bit_index];
+  // W0 carries loads, W1 whichever arithmetic write was booked for the bank
+  always_comb begin
+    for (int bank = 0; bank < VRF_BANKS; bank++) begin
+      w0[bank] = writes[4];
+      if (writes[4].addr[0] != 1'(bank)) w0[bank].bits = '0;
+      w1[bank] = '0;
+      for (int source = 0; source < SHARED; source++) begin
+        w1_select[bank][source] = (writes[source].bits != '0) &&
+            (writes[source].addr[0] == 1'(bank));
+        if (w1_select[bank][source]) begin
+          w1[bank].bits |= writes[source].bits;
+          w1[bank].addr |= writes[source].addr;
+          w1[bank].data |= writes[source].data;
         end
       end
     end
   end
 
-  for (genvar word = 0; word < LANE_VREG_WORDS; word++) begin : g_v0
-    assign o_v0[word] = vrf_r[word];
+  // Bank writes
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < VRF_BANKS; bank++) begin
+      for (int bit_index = 0; bit_index < 32; bit_index++) begin
+        if (w0[bank].bits[bit_index]) begin
+          bank_r[bank][w0[bank].addr[VADDR_W-1:1]][bit_index] <= w0[bank].data[bit_index];
+        end
+        if (w1[bank].bits[bit_index]) begin
+          bank_r[bank][w1[bank].addr[VADDR_W-1:1]][bit_index] <= w1[bank].data[bit_index];
+        end
+      end
+    end
   end
 
-  assign o_lsu_data  = vrf_r[i_lsu_raddr_data];
-  assign o_lsu_index = vrf_r[i_lsu_raddr_index];
+  // Read ports
+  for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
+    for (genvar port = 0; port < VRF_READ_PORTS; port++) begin : g_port
+      assign port_data[bank][port] = bank_r[bank][i_read_row[bank][port]];
+    end
+  end
+
+  // Each operand comes from its own port in the bank of its word
+  logic [31:0] alu_a_word;
+  logic [31:0] alu_b_word;
+  logic [31:0] mul_a_word;
+  logic [31:0] mul_b_word;
+  logic [31:0] mul_c_word;
+  logic [31:0] nlu_word;
+
+  assign alu_a_word = port_data[i_alu.raddr_a[0]][READ_A];
+  assign alu_b_word = port_data[i_alu.raddr_b[0]][READ_B];
+  assign mul_a_word = port_data[i_mul.raddr_a[0]][READ_A];
+  assign mul_b_word = port_data[i_mul.raddr_b[0]][READ_B];
+  assign mul_c_word = port_data[i_mul.raddr_c[0]][READ_C];
+  assign nlu_word   = port_data[i_nlu.raddr_a[0]][READ_C];
+
+  for (genvar word = 0; word < LANE_VREG_WORDS; word++) begin : g_v0
+    assign o_v0[word] = bank_r[word][0];
+  end
+
+  assign o_lsu_data  = port_data[i_lsu_raddr_data[0]][READ_STORE];
+  assign o_lsu_index = port_data[i_lsu_raddr_index[0]][READ_B];
 
   // ALU operands, held while the pipe is idle
   always_ff @(posedge i_clk) begin
@@ -126,8 +179,8 @@ module fm_vlane
       alu_op_r <= alu_op_e'(i_alu.op);
       alu_ew_r <= i_alu.ew;
       alu_first_r <= i_alu.first;
-      alu_a_r <= vrf_r[i_alu.raddr_a];
-      alu_b_r <= i_alu.vs1_vector ? vrf_r[i_alu.raddr_b] : replicate(i_alu.scalar, i_alu.ew);
+      alu_a_r <= alu_a_word;
+      alu_b_r <= i_alu.vs1_vector ? alu_b_word : replicate(i_alu.scalar, i_alu.ew);
       alu_active_r <= i_alu_active;
       alu_mask_r <= i_alu_mask;
     end
@@ -248,9 +301,9 @@ module fm_vlane
     if (i_mul.valid) begin
       mul_op_r <= mul_op_e'(i_mul.op[2:0]);
       mul_ew_r <= i_mul.ew;
-      mul_a_r  <= vrf_r[i_mul.raddr_a];
-      mul_b_r  <= i_mul.vs1_vector ? vrf_r[i_mul.raddr_b] : replicate(i_mul.scalar, i_mul.ew);
-      mul_c_r  <= vrf_r[i_mul.raddr_c];
+      mul_a_r  <= mul_a_word;
+      mul_b_r  <= i_mul.vs1_vector ? mul_b_word : replicate(i_mul.scalar, i_mul.ew);
+      mul_c_r  <= mul_c_word;
     end
   end
 
@@ -279,7 +332,7 @@ module fm_vlane
   always_ff @(posedge i_clk) begin
     if (i_nlu.valid) begin
       logic [31:0] word;
-      word = vrf_r[i_nlu.raddr_a];
+      word = nlu_word;
       nlu_op_r <= nlu_op_e'(i_nlu.op[2:0]);
       nlu_scalar_r <= i_nlu.scalar;
       nlu_tag_r <= {i_nlu.raddr_c, i_nlu.step, 1'b0};
@@ -310,7 +363,7 @@ module fm_vlane
 
   // Fields of the shared issue structs that this lane does not use
   logic unused_issue;
-  assign unused_issue = ^{i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_nlu.raddr_b,
+  assign unused_issue = ^{i_lsu_raddr_data[VADDR_W-1:1], i_lsu_raddr_index[VADDR_W-1:1], i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_nlu.raddr_b,
                           i_nlu.vs1_vector, i_nlu.first, nlu_result_tag[0]};
 
 `ifndef SYNTHESIS
@@ -327,6 +380,16 @@ module fm_vlane
     end
   end
 
+  // Booking in front of the lanes leaves one arithmetic write per bank and cycle
+  for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank_checks
+    property p_one_w1_writer;
+      @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+          w1_select[bank]
+      );
+    endproperty
+    assert property (p_one_w1_writer);
+  end
+
   property p_mul_write_aligned;
     @(posedge i_clk) disable iff (!i_rst_n) (i_mul_write.bits != '0) |-> mul_result_valid;
   endproperty
@@ -340,27 +403,36 @@ module fm_vlane
 
   // A pipe is valid only for a group the sequencer issued the cycle before
   property p_alu_issued;
-    @(posedge i_clk) disable iff (!i_rst_n) alu_valid_r |-> $past(i_alu.valid);
+    @(posedge i_clk) disable iff (!i_rst_n) alu_valid_r |-> $past(
+        i_alu.valid
+    );
   endproperty
   assert property (p_alu_issued);
 
   property p_mul_issued;
-    @(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> $past(i_mul.valid);
+    @(posedge i_clk) disable iff (!i_rst_n) mul_valid_r |-> $past(
+        i_mul.valid
+    );
   endproperty
   assert property (p_mul_issued);
 
   property p_nlu_issued;
-    @(posedge i_clk) disable iff (!i_rst_n) nlu_valid_r |-> $past(i_nlu.valid);
+    @(posedge i_clk) disable iff (!i_rst_n) nlu_valid_r |-> $past(
+        i_nlu.valid
+    );
   endproperty
   assert property (p_nlu_issued);
 
   // Operand isolation of idle pipes
   property p_held(load, value);
-    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(value);
+    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(
+        value
+    );
   endproperty
 
-  assert property (p_held(i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r,
-                                        alu_active_r, alu_mask_r}));
+  assert property (p_held(
+      i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
+  ));
   assert property (p_held(alu_valid_r, alu_result_r));
   assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
   assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));

@@ -228,7 +228,9 @@ module fm_vmul
 `ifndef SYNTHESIS
   // Operand isolation: a stage's registers hold while no group passes
   property p_stage_held(load, value);
-    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(value);
+    @(posedge i_clk) disable iff (!i_rst_n) !load |=> $stable(
+        value
+    );
   endproperty
 
   // Packed copies, because Verilator cannot take $stable of an unpacked element

@@ -125,6 +125,16 @@ module fm_vpipe
         DEST_REDUCE: o_query.write = word_range(current_r.vd, '0, 1);
         default: o_query.write = EMPTY_RANGE;
       endcase
+
+      // A mask word does not sit in the bank of its group, so compares book both
+      if (!empty_uop) begin
+        unique case (current_r.dest_kind)
+          DEST_GROUPS: o_query.write_banks[o_query.write.lo[0]] = 1'b1;
+          DEST_MASK: o_query.write_banks = '1;
+          default: o_query.write_banks = '0;
+        endcase
+        o_query.reduce_last = (current_r.dest_kind == DEST_REDUCE) && last_group && last_step;
+      end
     end
   end
 

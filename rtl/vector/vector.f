@@ -1,5 +1,6 @@
 fm_vector_pkg.sv
 fm_vsb.sv
+fm_vbank_arbiter.sv
 fm_vseq.sv
 fm_vpipe.sv
 fm_valu_element.sv

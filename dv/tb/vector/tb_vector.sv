@@ -85,12 +85,12 @@ module tb_vector;
       .o_trace_vstore        (trace_vstore)
   );
 
-  // Register-file slices seen from outside
+  // Register-file slices seen from outside, word w in bank w mod 2 at row w div 2
   logic [31:0] lane_vrf[LANES][VRF_WORDS];
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_peek
     for (genvar word = 0; word < VRF_WORDS; word++) begin : g_word
-      assign lane_vrf[lane][word] = dut.g_lane[lane].u_lane.vrf_r[word];
+      assign lane_vrf[lane][word] = dut.g_lane[lane].u_lane.bank_r[word%2][word/2];
     end
   end
 

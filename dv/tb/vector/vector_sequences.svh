@@ -485,6 +485,55 @@ task automatic run_dot_rate();
   end
 endtask
 
+// Dot products beside LMUL=4 loads and stores, none of which may wait for a bank port
+task automatic run_dot_with_memory();
+  localparam int MUL_PIPE = fm_vector_pkg::PIPE_MUL;
+  localparam int LSU_PIPE = fm_vector_pkg::PIPE_LSU;
+  int count;
+  longint start;
+  longint stop;
+  int issued;
+  int port_waits;
+  count = 64;
+  drain();
+  start = -1;
+  stop = 0;
+  issued = 0;
+  port_waits = 0;
+  for (int step = 0; step < count; step++) begin
+    if (step % 16 == 0) begin
+      push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 2, vlmax(2, 2), 0,
+                     LOCAL_BASE + 32'h2000 + 32'(step) * VLENB, 0));
+    end
+    if (step % 16 == 8) begin
+      push_insn(make(memory_insn(1, 0, 1, 0, 4, 16), 2, 2, vlmax(2, 2), 0,
+                     LOCAL_BASE + 32'h3000 + 32'(step) * VLENB, 0));
+    end
+    push_insn(make(custom0(6'b000000, 1'b1, 1 + step % 3, 4 + step % 3, 3'b000, 24 + step % 8), 2,
+                   0, VLENB / 4, 0, 0, 0));
+  end
+  while (issued < 2 * count) begin
+    @(posedge clk);
+    // A pipe that the scoreboard lets go but that still waits lost a bank port
+    if (start >= 0 && !dut.sb_hazard[MUL_PIPE] && dut.hazard[MUL_PIPE]) port_waits++;
+    if (dut.query[LSU_PIPE].valid && !dut.sb_hazard[LSU_PIPE] && dut.hazard[LSU_PIPE]) begin
+      port_waits++;
+    end
+    if (dut.mul_issue.valid) begin
+      if (start < 0) start = cycle;
+      stop = cycle;
+      issued++;
+    end
+  end
+  push_check("dot products with loads and stores");
+  drain();
+  // The rate is reported, not checked, because the memory instructions also hold scoreboard
+  // entries and the load-store unit, which the bank ports do not decide
+  $display("dot product rate beside loads and stores: %0d instructions in %0d cycles", count,
+           stop - start + 1);
+  check(port_waits == 0, $sformatf("no bank-port waits beside loads and stores (%0d)", port_waits));
+endtask
+
 // Softmax of one 256-element row of Q7.8 values
 task automatic run_softmax(int kind, output longint cycles);
   bit [31:0] row;
@@ -822,6 +871,7 @@ task automatic run_all();
     run_indexed_restart(data_bytes, 1'b1);
   end
   run_dot_rate();
+  run_dot_with_memory();
   stall_percent = 0;
   ni_stall_percent = 0;
   pending_percent = 0;
