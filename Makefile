@@ -51,7 +51,7 @@ clean:
 	rm -rf $(BUILD)
 
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache
+MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache vector
 mutants:
 	@if [ -z "$(MUTANT_UNITS)" ]; then echo "mutants: no unit enabled"; exit 1; fi
 	$(PYTHON) dv/scripts/mutants.py run --build $(BUILD) --jobs $(JOBS) $(MUTANT_UNITS)
