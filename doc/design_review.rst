@@ -202,3 +202,124 @@ list in the README repeats every row that is not yet covered.
      - passes. The restart gives the undisturbed result. Rows commit in
        order and an error stops the commit, which alone already keeps
        element 5 from being written.
+   * - R-5
+     - ``vadd.vv v24,v28,v28`` and ``vmul.vv v4,v8,v12`` at SEW 32,
+       LMUL 4 start in the same cycle. The ALU issues groups 0 to 3 in
+       cycles 1 to 4 opposite the multiply pipe, then waits in cycles 5 to
+       7 and ends in cycle 11 instead of 8. Because the multiply write delay
+       (7) minus the ALU's (2) is odd, an ALU group in bank b in cycle s
+       meets the multiply pipe either on R0 (multiply in bank b) or on W1
+       in cycle s+2 (booked by the multiply group of bank b five cycles
+       earlier). While the multiply pipe issues every cycle the ALU never
+       issues, so ``vrequant.vx v8,v16,a0`` at LMUL 8 chained into
+       ``vmax.vx v8,v8,x0`` runs the max in cycles 16 to 31, after the
+       requantize, instead of from cycle 9.
+     - serious
+     - Give every arithmetic pipe a write delay of the same parity (ALU 3,
+       multiply 7 and NLU 9, or ALU 2, multiply 8 and NLU 10). A pipe that
+       starts beside a streaming one then finds the opposite bank free on
+       its read ports and on W1, and loses at most one cycle. Moving only
+       the multiply pipe to 8 is not enough, because dot products and NLU
+       instructions then lose three or four cycles in every eight groups on
+       R2 and W1. The latency table gives the delays that the bookings use.
+     - ``make test-vector``, a new sequence with an ALU instruction beside
+       back-to-back dot products and a requantize chained into ``vmax``,
+       checking the ALU issue cycles (to be written)
+     - open
+   * - R-6
+     - A compare books W1 of both banks, so it issues only in cycles in
+       which no other pipe writes two cycles later. ``vmslt.vv v1,v2,v3``
+       dispatched in cycle 10 beside 32 back-to-back dot-product groups
+       issues in cycles 37 and 38, and beside an NLU stream at SEW 32 in
+       cycles 39 and 40. Booking only the bank of the mask word does not
+       help. That bank is 1 only for groups 8 to 15 at SEW 8 and 0
+       otherwise, while the compare's reads alternate, so the groups of one
+       parity meet a multiply stream on R0 or on W1 in every cycle,
+       whatever the write delays are.
+     - minor
+     - The destination of a compare stays whole in the scoreboard until
+       the compare completes, so its mask words need no fixed write cycle.
+       The mask unit keeps each finished mask word and writes it through W1
+       of its bank in the first cycle that no booking holds, and the
+       compare completes after its last word is written. Compare groups
+       then need only their read ports.
+     - ``make test-vector``, compares at SEW 8, 16 and 32 and LMUL 1 to 8
+       beside dot products and NLU instructions, checking issue cycles and
+       the mask result (to be written)
+     - open
+   * - R-7
+     - ``sw t2,0(t3)`` to DRAM (posted), ``vse32.v v8,(a1)`` to local
+       shared memory, ``fence``, then a barrier arrival. The sequencer holds
+       the ``vse32`` until the posted store is acknowledged, so in the
+       cycle after the acknowledge no posted store is outstanding and the
+       load-store unit is still empty. A FENCE that waits until the
+       load-store unit is empty, as the architecture now states it, retires
+       there. The arrival goes out and a released core can read the tile
+       before the ``vse32`` writes it.
+     - serious
+     - FENCE waits until the core's table of vector memory ranges is empty
+       (every vector memory instruction of the hart has retired) and no
+       posted store is outstanding, as the interface specification
+       requires. The sentence in the architecture is corrected to match.
+     - ``make test-top``, a new program that stores to DRAM, stores a tile
+       with ``vse32``, fences and arrives at a barrier, after which a
+       neighbour checks the tile (to be written)
+     - open. The RTL was not read, so which condition the core uses is not
+       known.
+   * - R-8
+     - A 16-bit NLU group issues over two cycles and its two results leave
+       the NLU a cycle apart, but the rule books W1 for one write cycle per
+       group. ``vexp.vx v16,v8,a0`` at SEW 16 issues group 0 in cycles 0
+       and 1, with results in cycles 9 and 10 for bank 0.
+       ``vmul.vv v4,v6,v6`` at SEW 32 issues group 0 in cycle 3 and books
+       cycle 10 in bank 0. If the NLU booked only cycle 9, two writers meet
+       on W1 in cycle 10. The NLU also stays two cycles in one bank, so
+       the statement that two pipes settle in opposite banks does not hold
+       for it.
+     - minor
+     - State whether a 16-bit group books both of its write cycles or
+       writes once, nine cycles after its second issue, and give that in
+       the latency table.
+     - ``make test-vector``, 16-bit NLU instructions beside multiply and
+       ALU instructions started 0 to 9 cycles later, with the lane's
+       write-booking assertions on (to be written)
+     - open
+   * - R-9
+     - ``vluxei32.v v8,(a0),v16`` at SEW 8 and LMUL 1 (vl 32 in the large
+       build) takes index group k (bank k mod 2) and data group k div 4
+       (bank 0 for k below 4) in batch k. The port rule takes the bank from
+       "that group". Read as the data group, it gives bank 0 for batch 1,
+       so a ``vmul.vv`` issuing an odd group in that cycle gets R1 of bank
+       1 together with the index read.
+     - minor
+     - State that the VLSU asks for R1 in the bank of the index group and
+       for R3 in the bank of the data group.
+     - ``make test-vector``, indexed loads and stores whose index width
+       differs from SEW beside ``vmul.vv`` and ``vadd.vv``, checked against
+       the model (to be written)
+     - open
+
+The register-file banks and the two memory instructions in flight were
+reviewed from the architecture and the interface specification without the
+RTL, and the cases were worked cycle by cycle from the documented rules.
+R-5 to R-9 came out of that review. These rules held in every case tried:
+
+* The overlap rule of the load-store unit gives the ordering the
+  specification promises for a store then an overlapping load, a load then
+  an overlapping store, and two stores to one word, partial stores
+  included, because the bank grants nothing while a read-modify-write
+  holds it. The same holds for ranges that meet only in their first or
+  last word with a misaligned base, for strided ranges with a negative or
+  zero stride, and for unit-stride accesses with nonzero ``vstart``. Words
+  that a load fetches outside its range never reach the register file.
+* A trap stays precise, because a serialized instruction never shares the
+  load-store unit and the core issues nothing after it.
+* Chaining between a load and its consumer is safe when the bank arbiter
+  delays the consumer. Read ranges move only when a group issues, and the
+  load writes through W0, which never waits.
+* A dot product at full rate beside a unit-stride or strided load and
+  store shares no port. LMUL 8 groups, the reduction result and the read
+  of ``v0`` land in the banks the architecture gives.
+* The reduction delay ``ALU_WRITE_DELAY + log2(4 * LANES) + 2`` gives 8 and
+  7, the NLU writes after one operand register and ``NLU_LATENCY``, and
+  ``vl - 1`` of the strided product fits in 9 bits (at most 255).
