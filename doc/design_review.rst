@@ -314,6 +314,9 @@ R-5 to R-9 came out of that review. These rules held in every case tried:
   that a load fetches outside its range never reach the register file.
 * A trap stays precise, because a serialized instruction never shares the
   load-store unit and the core issues nothing after it.
+* The sequencer's hold behind older scalar stores and the core's table of
+  vector memory ranges keep the hart's scalar and vector accesses in
+  program order with two memory instructions in flight.
 * Chaining between a load and its consumer is safe when the bank arbiter
   delays the consumer. Read ranges move only when a group issues, and the
   load writes through W0, which never waits.
