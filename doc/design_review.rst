@@ -49,7 +49,9 @@ list in the README repeats every row that is not yet covered.
        contiguous completed prefix.
      - ``make test-vector`` (out-of-order network responses chained into an
        ALU instruction)
-     - passes in the unit test. A remote gather at the top level is open.
+     - passes in the unit test and in the top-level ``mesh_vector``
+       (remote unit-stride, strided and indexed accesses chained to an ALU
+       instruction).
    * - DR-4
      - A 256-element softmax sum formed at 16 bits overflows, and small
        terms round to zero.
@@ -86,7 +88,8 @@ list in the README repeats every row that is not yet covered.
        requests with error responses, and discards stale responses by epoch
        and by counting (see R-3).
      - Top-level ``ndmreset`` cases in ``make test``
-     - unit level passes (``make test-memtile``). The top-level ``ndmreset`` cases are open.
+     - passes at unit level (``make test-memtile``) and in the top-level
+       ``reset_ndmreset_traffic``, ``reset_refill`` and ``debug_ndmreset``.
    * - DR-8
      - ``vlse32`` with base ``0x1000_0000``, stride 2, vl 3 passes a
        first-and-last check with a misaligned middle element. A stride of
@@ -109,7 +112,9 @@ list in the README repeats every row that is not yet covered.
        ``make test-power`` (accept with every core on a wait load, deny on
        a wake during the drain); ``make formal-fm_power_qchannel`` (a deny
        cause before the drain never accepts)
-     - wait cancel passes (``make test-ebp``) and top ``qchannel_deny_event`` passes. A halt of a waiting core at the top level is open.
+     - wait cancel passes (``make test-ebp``), and the top-level
+       ``qchannel_deny_event``, ``power_barrier`` and
+       ``debug_barrier_halt`` pass.
    * - DR-10
      - A cluster held in reset with its clocks gated never sees the
        synchronous reset and resumes from its old state.
@@ -187,7 +192,8 @@ list in the README repeats every row that is not yet covered.
        any wake cause, interrupts and halt requests included, turns the
        answer into a deny.
      - Q-channel cases in ``make test``
-     - unit level passes (``make test-ebp``). A top-level case with queued vector work is open.
+     - passes at unit level (``make test-ebp``) and in the top-level
+       ``qchannel_vector`` and ``power_store_error``.
    * - R-3
      - Two quick cluster resets flip the epoch bit back, so a refill from
        before the first reset matches a new request.

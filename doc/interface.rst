@@ -373,6 +373,10 @@ its halt request asserted halts before its first fetch, with ``dpc`` equal to
 when its cluster leaves reset. This gives a halt-on-reset sequence: set
 ``haltreq``, set and clear ``ndmreset``, then wait for ``allhalted``.
 
+A hart halts only after every vector instruction older than the one at
+``dpc`` has finished, so their register writes and stores are done when
+``halted`` reads 1.
+
 ``resumereq`` with ``haltreq`` clear in the same write clears ``resumeack``
 of the selected hart and resumes it once. ``resumeack`` is set as soon as the
 hart is seen running. A hart that is already running when the request is

@@ -507,8 +507,9 @@ reference.
 
 The RTL is the only design the harness runs. Its own checkers (the AXI
 protocol and hold rules, the Q-channel handshake, the interrupt monitor and
-the watchdog) fire only when the RTL breaks a rule, so what they catch is
-shown by the mutant rows whose test is a top-level one.
+the watchdog) fire only when the RTL breaks a rule. Every row of the mutant
+table runs a unit test today, so no mutant yet shows these checkers
+catching a fault.
 
 Cover points
 ------------
@@ -580,72 +581,17 @@ A single test runs as
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 20 50
+The last full run was ``make ci`` on a clean checkout, as continuous
+integration runs it, with seed 1: RESULTS_LINE. The failures are the tests
+listed in ``dv/tests/known_failures.txt``, each with its reason.
 
-   * - Run
-     - Result
-     - Notes
-   * - ``make test-top-standin``, seed 1
-     - 52 passed, 0 failed
-     - Both builds, lockstep on every program test except ``block_reset``
-       (end state), and every planted fault reported.
-   * - ``make test-top``, seed 1
-     - large 18 passed, 2 failed; small 14 passed, 1 failed
-     - End-state comparison. The failures are the known issues below.
-   * - The 16 tests of ``make test-top-small``, seed 1, lockstep
-       (``TOP_TRACE=1``)
-     - 15 passed, 1 failed
-     - The failure is ``qchannel_deny_error``, a known issue. Every
-       program test compared in lockstep except ``block_reset`` and the
-       Q-channel tests. The tests were run as ``top_run`` runs them, three
-       at a time on a shared machine.
-   * - The tests of ``make test-top-large`` except the Q-channel tests,
-       seed 1, lockstep
-     - 14 passed, 3 failed
-     - ``gemm_target`` (71.2%), ``softmax_target`` (258 cycles) and
-       ``random_errors_1`` fail, all listed as known issues. ``random_1``
-       to ``random_4`` took 135 s to 371 s of wall time each.
-   * - The same 16 tests of the small build with ``TOP_TRACE=0``
-     - 15 passed, 1 failed
-     - 190 s of wall time in all, against 233 s in lockstep (22% more).
-       The longest test, ``random_errors_1``, took 54 s and 68 s.
-   * - The 14 power tests, each run alone with the arguments of
-       ``make test-top``, seed 1
-     - large 11 passed, 3 failed; small 11 passed, 3 failed
-     - The failures are the known issues below. ``qchannel_vector`` and
-       ``qchannel_barrier_dma`` take 116 s and 131 s of CPU time on the
-       large build (11 s and 20 s on the small one), and every other power
-       test less than 10 s.
+Lockstep comparison costs about a fifth more wall time on the small build
+(233 s against 190 s for its first 16 tests).
 
 Known issues
 ------------
 
-* ``softmax_target`` takes 258 cycles on the warm second row against the
-  256-cycle target (296 on the cold first row).
-* ``gemm_target`` reaches 11.40 MACs per cycle per core over the compute
-  loop, 71.2% of peak, against 75%. Per block the B loads, the
-  requantize, the packing and the clearing of the accumulators do not
-  fully overlap the 512 cycles of dot products.
-* ``random_errors_1`` fails in lockstep on the large build. Hart 3 makes a
-  byte store to ``0x8000_7DD1`` in its DRAM window that the reference never
-  makes. It passes with end-state comparison, and has not yet been
-  diagnosed.
-* Lockstep by default has been run on the small build only. The large
-  build's tests, ``random_3``, ``random_4`` and ``random_errors_2`` among
-  them, have not yet run in lockstep.
-* ``ndmreset`` cases (DR-7, R-3), the halt of a core at a barrier (DR-9)
-  and the clock-gating and GEMM measurements (DR-13, DR-14) have no
-  top-level test yet.
-* The mesh tests ``mesh_traffic``, ``mesh_fetch``, ``mesh_read_stall`` and
-  ``mesh_vector`` pass in lockstep on the small build. The large build has
-  run them in end state only. In ``reset_refill`` the cluster left reset only
-  after the refill from before the first ``ndmreset`` had returned, so the
-  epoch aliasing of R-3 could not be provoked at the top level. The
-  four-core barrier and event programs with the last arrival in the same
-  cycle as a DMA completion, and a store and a load of one DRAM word from
-  two clusters, are not yet top-level tests.
+The open items are listed once, under Known issues in the README.
 
 Continuous integration
 ----------------------
@@ -661,6 +607,12 @@ these lines, for example ``ci: 212 passed, 3 failed``, and a target that
 ends without its line counts as one failure. The exit status is non-zero
 when any stage failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
 the sum but do not fail the run.
+
+Every module of both builds goes through Yosys's checks, but only the small
+build is also flattened and checked as a whole. Flattening the large build
+costs about 20 CPU-minutes in one Yosys job, while its per-module checks
+take about 8 minutes, and the two builds share every module, so the checks
+across module boundaries are left to the small build.
 
 The time goes into C++ compiles of Verilator models, so the build is set up
 to compile each file once and to keep both cores busy:
@@ -951,95 +903,3 @@ so a count is neither lost nor doubled across the gated stretch.
        inhibited must leave ``minstret`` alone.
 
 All of them run on both builds in ``make test-top``.
-
-Debug and counter results
-~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Each test was run alone with the arguments of ``make test-top-small``
-(seed 1). Wall times were taken while the machine ran about 40 jobs on 8
-cores, so they are upper figures.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 14 14 44
-
-   * - Test
-     - Small
-     - Wall time
-     - Notes
-   * - ``debug_run_control``
-     - pass
-     - 0.7 s
-     -
-   * - ``debug_registers``
-     - pass
-     - 2.9 s
-     - 329 register checks
-   * - ``debug_busy``
-     - fail
-     - 1.2 s
-     - Known issue, see below
-   * - ``debug_step``
-     - pass
-     - 0.4 s
-     - 12 steps. One run under load took 17 s.
-   * - ``debug_sba``
-     - pass
-     - 1.4 s
-     - 98 bus accesses
-   * - ``debug_barrier_halt``
-     - pass
-     - 1.4 s
-     -
-   * - ``debug_vector_halt``
-     - pass
-     - 10.4 s
-     - 3 halts inside the loop
-   * - ``debug_ndmreset``
-     - pass
-     - 1.3 s
-     -
-   * - ``debug_stopped_cluster``
-     - pass
-     - 4.3 s
-     -
-   * - ``debug_qchannel_halted``
-     - fail
-     - 3.7 s
-     - Known issue, see below
-   * - ``counters_software``
-     - pass
-     - 17.4 s
-     - 5 L0 misses over 6 lines, 55 vector stall cycles in block 3
-   * - ``counters_vector_stall``
-     - fail
-     - 11.1 s
-     - Known issue, see below
-   * - ``counters_gated``
-     - fail
-     - 9.4 s
-     - Known issue, see below
-   * - ``counters_abstract``
-     - pass
-     - 1.9 s
-     - 52 steps beside the reference
-
-Every test that passes on seed 1 also passed on seeds 2 and 3 of the small
-build.
-
-Known issues of the debug and counter tests:
-
-* ``debug_qchannel_halted`` fails. Cluster 0 accepts the request 7 cycles
-  after QREQn falls although hart 0 is halted. The deny for a halted hart
-  is not yet wired into the cluster.
-* ``counters_vector_stall`` fails. ``mhpmcounter7`` stays at 0 over block 5
-  (117 cycles), because the vector unit's stall event is not yet
-  connected in the cluster. The scalar loads held by a vector range in
-  block 3 are counted.
-* ``counters_gated`` fails. Core 1 counts 16,403 cycles over a sleep during
-  which core 0 counts 12,006, so the core clock runs on while a wait load
-  is pending. Clock gates are still being wired into the clusters.
-* ``debug_busy`` fails. Every abstract command completes before the next
-  DMI access reaches the debug module (a DMI access takes three cycles),
-  so the busy rules of ``cmderr`` 1 cannot be reached from the APB at the
-  top level. The debug module's own testbench checks them with a slow hart.

@@ -163,13 +163,6 @@ test-top-large: $(TOP_RESULTS_large)
 
 test-top-small: $(TOP_RESULTS_small)
 	$(call top_summary,top,$^)
-test-top-large: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/top-large/cover.txt
-	$(call top_run,top,$(call top_jobs,top,large,$(TOP_TESTS_large)))
-
-test-top-small: $(TOP_BUILD)/top-small/Vfm_dut $(TOP_PROGRAMS) $(TOP_RANDOM_ELFS)
-	@rm -f $(TOP_BUILD)/top-small/cover.txt
-	$(call top_run,top,$(call top_jobs,top,small,$(TOP_TESTS_small)))
 
 # The mesh, DMA and reset programs share their synchronization routines
 $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS))): dv/tests/cases/top/mesh_common.inc
