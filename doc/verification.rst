@@ -718,13 +718,18 @@ simulations take seconds. Compiling the unit models at ``-O0`` was tried on
      - 112 s
      - three mutants, empty cache
 
-The elaboration checks are unchanged. Checking only the flat design took
-``make elab-small`` from 108 s to 65 s of CPU, but the check of each module
-finds undriven nets behind outputs that the flat design drops, so both
-checks stay.
+Checking only the flat design took ``make elab-small`` from 108 s to 65 s
+of CPU, but the check of each module finds undriven nets behind outputs that
+the flat design drops, so both checks stay on the small build.
 
-The reworked ``make ci`` has not yet been timed on two cores, so the limit
-of 30 minutes on a two-core machine is not yet shown to be met.
+The whole ``make ci`` was run once on a clean checkout as ``.ci/run`` runs
+it, restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) while
+another Yosys job ran beside it. It took 23 min 26 s: lint finished after
+11 min 22 s, the mutants after 12 min 16 s, and the large build's
+elaboration, one Yosys job, after 23 min 24 s. That single job sets the
+time, and the simulations and mutants need far more than the remaining core
+of a two-core machine for the same span, so ``make ci`` on two cores has
+not been timed and the limit of 30 minutes is not met.
 
 Debug and counter tests
 -----------------------

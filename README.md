@@ -95,12 +95,12 @@ the customer's requirements.
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | none | 212 cycles (small build: 207), no wait for a register-file port | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.40 MAC per cycle per core, 71.2%, missed (whole kernel with DMA: 8.08, 50.5%; small build: 6.26 of 8, 78.3%) | `make test-top` (`gemm_target`, `gemm`) |
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | GATING_LARGE | `make test-top` (`gating_barrier`) |
-| Last barrier arrival to first issue on every core | 8 cycles | RELEASE_LARGE | `make test-top` (`barrier_release`) |
+| Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
-| `make ci` on two cores | 30 minutes | CI_TWO_CORES | `make ci JOBS=2` under `taskset -c 0,1` |
+| `make ci` on two cores | 30 minutes | not measured; 23 min 26 s on six cores (`taskset -c 2-7`), where the large build's elaboration, one Yosys job of about 23 minutes, sets the time | `make ci` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
@@ -171,5 +171,8 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   reading one cluster's shared memory while the AXI read channel stalls. The
   epoch aliasing of design review R-3 could not be provoked at the top level.
 - The debug and counter units have no rows in the mutant table yet.
+- `make ci` has not been timed on two cores. On six cores it took 23 min 26 s,
+  and the large build's per-module elaboration alone is one Yosys job of
+  about 23 minutes, so the 30-minute limit on two cores is not met.
 - With `i_test_en` high, the router's buffer entries all load the link flit,
   so test mode is for scan only.
