@@ -581,9 +581,14 @@ A single test runs as
 Results
 -------
 
-The last full run was ``make ci`` on a clean checkout, as continuous
-integration runs it, with seed 1: RESULTS_LINE. The failures are the tests
-listed in ``dv/tests/known_failures.txt``, each with its reason.
+The last full run was ``.ci/run`` on a clean checkout, with seed 1 and six
+job slots. It ended with ``ci: 5951387 passed, 6 failed``, and the top-level
+suite with ``top: 104 passed, 5 failed``. Those five are the tests listed in
+``dv/tests/known_failures.txt``, each with its reason. The sixth failure was
+``test-gating-table``, because the gating table had been generated before
+the last changes to the cluster RTL. The table was then regenerated with
+``make gating-bits``, and ``test-gating-table`` and ``gating_barrier`` were
+run again on both builds.
 
 Lockstep comparison costs about a fifth more wall time on the small build
 (233 s against 190 s for its first 16 tests).
