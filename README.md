@@ -93,7 +93,7 @@ the customer's requirements.
 | Softmax, same row at the top level, second row of a run (code warm in the instruction cache, row already in shared memory) | 256 cycles | 258 cycles, missed (first row of the run, cold: 296; small build: 646) | `make test-top` (`softmax_target`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | none | 212 cycles (small build: 207), no wait for a register-file port | `make test-vector` |
-| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.40 MAC per cycle per core, 71.2%, missed (whole kernel with DMA: 8.08, 50.5%; small build: 6.26 of 8, 78.3%) | `make test-top` (`gemm_target`, `gemm`) |
+| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.40 MAC per cycle per core, 71.2%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.26 of 8, 78.3%) | `make test-top` (`gemm_target`, `gemm`) |
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 96.9% of 200,837 flop bits (small build: 92.1% of 76,877) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
