@@ -128,6 +128,22 @@ std::string test_qchannel_deny_event(Sim &sim, const Options &options) {
   return "denied by the doorbell, core 0 woke afterwards";
 }
 
+// Requests a stop of cluster 0 while its failing stores are held, releases
+// the error responses and expects a deny, then drains and leaves Q_STOP
+void deny_on_failed_store(Sim &sim, const char *pending, const char *missed) {
+  sim.qchannel.request(0);
+  sim.run(200);
+  if (sim.qchannel.state(0) != QState::kRequest) {
+    throw TestFailure(format("answered %s with %s", qstate_name(sim.qchannel.state(0)), pending));
+  }
+  sim.dram.hold_writes = false;
+  if (answer(sim, 0, 5000) != QState::kDenied) throw TestFailure(missed);
+  sim.dram.hold_okay_writes = false;
+  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
+  sim.qchannel.release(0);
+  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+}
+
 std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
   sim.dram.settings.randomize(sim.env.random);
   sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
@@ -141,20 +157,8 @@ std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
   run.boot(cluster_harts(0));
   wait_for_sleep(sim, symbols);
 
-  sim.qchannel.request(0);
-  sim.run(200);
-  if (sim.qchannel.state(0) != QState::kRequest) {
-    throw TestFailure(format("answered %s with posted stores still waiting for their responses",
-                             qstate_name(sim.qchannel.state(0))));
-  }
-  sim.dram.hold_writes = false;
-  if (answer(sim, 0, 5000) != QState::kDenied) {
-    throw TestFailure("a posted store failing during the drain did not deny the request");
-  }
-  sim.dram.hold_okay_writes = false;
-  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+  deny_on_failed_store(sim, "posted stores still waiting for their responses",
+                       "a posted store failing during the drain did not deny the request");
 
   // The handler is fetched from DRAM after the deny, so its store can land well after QDENY falls
   sim.wait([&] { return sim.dram.read32(symbols.trap_cause) != 0; }, 20000, "the handler's store of mcause");
@@ -419,20 +423,8 @@ std::string test_power_store_error(Sim &sim, const Options &options) {
   program.run.boot(cluster_harts(0));
   program.wait_for_sleep();
 
-  sim.qchannel.request(0);
-  sim.run(200);
-  if (sim.qchannel.state(0) != QState::kRequest) {
-    throw TestFailure(format("answered %s with the failing stores still outstanding",
-                             qstate_name(sim.qchannel.state(0))));
-  }
-  sim.dram.hold_writes = false;
-  if (answer(sim, 0, 5000) != QState::kDenied) {
-    throw TestFailure("a store failing during the drain, with its interrupt disabled, did not deny the request");
-  }
-  sim.dram.hold_okay_writes = false;
-  sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+  deny_on_failed_store(sim, "the failing stores still outstanding",
+                       "a store failing during the drain, with its interrupt disabled, did not deny the request");
 
   // WFI may or may not end on a disabled interrupt, so the doorbell makes sure
   sim.apb_write(apb_doorbell(0), kWakeDoorbell);
