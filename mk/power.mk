@@ -42,5 +42,7 @@ gating-bits:
 	@mkdir -p $(POWER_BUILD)/gating
 	$(PYTHON) syn/gating_bits.py --work $(POWER_BUILD)/gating -o $(GATING_TABLE)
 
+# The closing line is printed only when the table matches the RTL
 test-gating-table:
 	$(PYTHON) syn/gating_bits.py --check -o $(GATING_TABLE)
+	@echo "gating-table: 1 passed, 0 failed"
