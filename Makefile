@@ -56,14 +56,24 @@ elab: $(addprefix elab-,$(BUILDS))
 # Every module is checked on both builds. The flattened design, which adds
 # loops and drivers across module boundaries, is checked on the small build
 # only, because flattening the large one costs about 20 CPU-minutes in one
-# Yosys job, and the two builds share every module.
-elab_scripts_large := syn/elab_checks.ys
+# Yosys job, and the two builds share every module. The front end makes a
+# module per instance, so the large build's instances that come out
+# identical are merged before the checks, which then see each distinct
+# module once instead of 2,500 instances.
 elab_scripts_small := syn/elab_checks.ys syn/elab_flat.ys
 
-$(addprefix elab-,$(BUILDS)): elab-%:
+elab-small:
 	@mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/$*.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_$*); $(foreach script,$(elab_scripts_$*),script $(script);)"
-	@echo "elab-$*: 1 passed, 0 failed"
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/small.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_small); $(foreach script,$(elab_scripts_small),script $(script);)"
+	@echo "elab-small: 1 passed, 0 failed"
+
+elab-large:
+	@mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/large-read.log -p "read_slang -F $(RTL_F) --top fm_top --keep-hierarchy $(slang_param_large); write_rtlil $(BUILD)/elab/large-instances.il"
+	$(PYTHON) syn/elab_dedup.py $(BUILD)/elab/large-instances.il $(BUILD)/elab/large.il
+	@rm -f $(BUILD)/elab/large-instances.il
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/large.log -p "read_rtlil $(BUILD)/elab/large.il; script syn/elab_checks.ys"
+	@echo "elab-large: 1 passed, 0 failed"
 
 # The longest suites go first, so that parallel jobs finish together
 TEST_FIRST := test-top test-core test-debug
