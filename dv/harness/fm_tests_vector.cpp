@@ -1,0 +1,136 @@
+// Top-level vector tests: the RVV subset and custom-0 on two clusters at once
+#include "fm_test_util.h"
+
+namespace fmh {
+
+namespace {
+
+constexpr uint64_t kModelSteps = 40000000;
+
+unsigned last_cluster() { return kBuild.clusters - 1; }
+
+// Every core of cluster 0 and of the last cluster runs the program. When the
+// cores of the last cluster are done, its core 0 raises the host interrupt,
+// and we answer with a doorbell to cluster 0, whose core 0 then ends the
+// test. In lockstep the reference sees the same register writes. Without the
+// trace it runs first, and we answer its interrupt the same way.
+class VectorRun {
+ public:
+  VectorRun(Sim &sim, const std::string &path)
+      : run(sim, path, Reference::trace_available()), sim_(sim), lockstep_(Reference::trace_available()) {}
+
+  void boot() {
+    sim_.irq.allowed = 1u << last_cluster();
+    run.boot(cluster_harts(0) | cluster_harts(last_cluster()), 1u << last_cluster());
+    if (lockstep_) return;
+    std::string reason;
+    if (sim_.reference.run(kModelSteps, model_exit_, reason)) {
+      throw TestFailure("reference: the program ended before the host answered");
+    }
+    if (!(sim_.reference.irq_lines() >> last_cluster() & 1)) throw TestFailure("reference: " + reason);
+    sim_.reference.apb_write(apb_irq_status(last_cluster()), 1);
+    sim_.reference.apb_write(apb_doorbell(0), 1);
+    if (!sim_.reference.run(kModelSteps, model_exit_, reason)) throw TestFailure("reference: " + reason);
+  }
+
+  uint32_t finish(uint64_t limit) {
+    const uint64_t start = sim_.env.cycle;
+    while (!sim_.dram.mailbox_written()) {
+      if (sim_.env.cycle - start >= limit) {
+        throw TestFailure(format("the test mailbox write did not happen within %llu cycles (host interrupt %s)",
+                                 static_cast<unsigned long long>(limit), answered_ ? "answered" : "not raised"));
+      }
+      if (!answered_ && sim_.irq.level(last_cluster())) {
+        sim_.apb_write(apb_irq_status(last_cluster()), 1);
+        sim_.apb_write(apb_doorbell(0), 1);
+        answered_ = true;
+      }
+      sim_.step();
+    }
+    if (!answered_) throw TestFailure("the test ended before the last cluster raised its host interrupt");
+    const uint32_t code = run.finish(1);
+    if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
+    return code;
+  }
+
+  void compare(const std::string &begin, const std::string &end) {
+    const uint32_t first = run.program.symbol(begin);
+    const uint32_t last = run.program.symbol(end);
+    std::vector<uint8_t> rtl(last - first);
+    std::vector<uint8_t> model(last - first);
+    sim_.dram.read(first, rtl.data(), rtl.size());
+    sim_.reference.read(first, model.data(), model.size());
+    size_t differences = 0;
+    size_t at = 0;
+    for (size_t i = 0; i < rtl.size(); ++i) {
+      if (rtl[i] != model[i] && differences++ == 0) at = i;
+    }
+    if (differences) {
+      throw TestFailure(format("%zu bytes of %s differ from the reference, first at 0x%08x (0x%02x, reference 0x%02x)",
+                               differences, begin.c_str(), first + static_cast<uint32_t>(at), rtl[at], model[at]));
+    }
+  }
+
+  std::string mode() const {
+    if (lockstep_) {
+      return format("lockstep (%llu commits, %llu store bytes)",
+                    static_cast<unsigned long long>(sim_.reference.commits_checked()),
+                    static_cast<unsigned long long>(sim_.reference.stores_checked()));
+    }
+    return "end state";
+  }
+
+  ProgramRun run;
+
+ private:
+  Sim &sim_;
+  bool lockstep_;
+  uint32_t model_exit_ = 0;
+  bool answered_ = false;
+};
+
+// Banks per cluster, from the requirements: 32 in the large build, 16 in the small one
+constexpr uint32_t kBanks = FM_SMALL ? 16 : 32;
+
+// Sections of the operations program
+constexpr uint32_t kArithmetic = 1;
+constexpr uint32_t kMemory = 2;
+
+std::string run_vector_program(Sim &sim, const Options &options, const std::string &name, uint32_t sections,
+                               uint64_t limit) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = limit + 100000;
+  sim.reset();
+  VectorRun vector(sim, program_path(options, name));
+  uint32_t bank_row = 0;
+  if (vector.run.program.image.symbol("vec_bank_row", bank_row)) {
+    const uint32_t stride = 4 * kBanks;
+    vector.run.preload(bank_row, &stride, sizeof(stride));
+  }
+  if (sections) vector.run.preload(vector.run.program.symbol("vec_sections"), &sections, sizeof(sections));
+  vector.boot();
+  const uint32_t code = vector.finish(limit);
+  if (code != 0) throw TestFailure(format("the program ended with code 0x%x", code));
+  vector.compare("vec_signature", "vec_signature_end");
+  return format("cycles=%llu harts=%u axi: %s compare=%s", static_cast<unsigned long long>(sim.env.cycle),
+                2 * kBuild.cores, sim.dram.settings.describe().c_str(), vector.mode().c_str());
+}
+
+const RegisterTests registered({
+    {"vector_ops", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/vector_ops", kArithmetic, 3000000);
+     }},
+    {"vector_memory", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/vector_ops", kMemory, 2000000);
+     }},
+    {"vector_chain", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/vector_chain", 0, 1000000);
+     }},
+});
+
+}  // namespace
+
+}  // namespace fmh
