@@ -406,6 +406,33 @@ prints one result line, for example
        or return a wrong value, and after the restart it must boot again and
        find its region intact.
      - DR-10
+   * - ``vector_ops``
+     - both
+     - Every core of cluster 0 and of the last cluster runs every
+       arithmetic, compare, merge, move, multiply, reduction, mask,
+       scalar-move and mask load and store instruction of the subset and
+       every custom-0 instruction, at every SEW (custom-0 at its own) and at
+       LMUL 1 to 8, unmasked and masked, with vl up to three below VLMAX
+       (see below).
+     -
+   * - ``vector_memory``
+     - both
+     - The same program with the unit-stride, strided and indexed
+       (ordered and unordered) loads and stores, at every EEW, SEW and LMUL
+       where the groups are legal. Reductions,
+       ``vcpop.m`` and ``vfirst.m`` with a nonzero ``vstart`` must raise an
+       illegal-instruction exception and leave ``vstart`` as it was.
+     -
+   * - ``vector_chain``
+     - both
+     - On the same cores, every ordered pair of the ALU, multiply, NLU and
+       load-store pipes as read after write, write after read and write
+       after write at SEW 16 and LMUL 1 to 8, each result stored by a
+       chained ``vse16``. Then a vector store and an overlapping load and a
+       load and an overlapping store, 24 times, while the other cores do
+       the same and a strided store and load put every lane of every core
+       on one bank, and the DMA writes the cluster's first 4 KiB.
+     - DR-2
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
@@ -448,6 +475,30 @@ whole kernel, from before the first DMA push to the completion of the
 last. The figures are the MACs of one core (64^3 divided by the cores)
 over the slowest core's compute loop and over the whole kernel, against a
 peak of 16 MACs per cycle per core (8 on the small build).
+
+The vector programs run on every core of cluster 0 and of the last
+cluster at once, each core in its own 8 KiB of its cluster's shared
+memory, and are compared in lockstep. They work from a pool of random
+words with an edge value (zero, all ones, the most negative and most
+positive numbers of each width) in every eighth word. Each instruction
+form is a short stub, and a loop runs it in every configuration with new
+sources and a new scalar operand. One of the two runs of each form and
+configuration (unmasked and masked) starts at a random nonzero ``vstart``,
+except for the reductions, ``vcpop.m`` and ``vfirst.m``. After each
+instruction the whole destination group goes to a ring in shared memory
+with a ``vse8`` at VLMAX, so tail, masked-off and prestart elements are
+compared too, which the specification leaves undisturbed. Indexed accesses
+use an index table of distinct offsets, so that an unordered store has one
+outcome, and a zero stride is used for loads only. Since the vector
+register file and shared memory start with random contents, every register
+and every byte that is read is written first. At the end each core folds
+its ring into one register group and stores it to DRAM for the end-state
+comparison. The cores of a cluster meet at barrier 0, the last cluster
+raises its host interrupt, and the harness answers with a doorbell to
+cluster 0, whose core 0 ends the test. The scoreboard of each vector unit
+carries its own concurrent assertions, which are compiled into both
+harnesses with every other assertion of the RTL, and a failing assertion
+fails the test.
 
 Power tests
 -----------

@@ -75,9 +75,9 @@ main:
   call vector_signature
   j vector_finish
 
-# Runs the stub pairs from a0 up to a1 at every SEW of the mask in a2 and every LMUL,
-# unmasked (first stub) and masked (second stub). With a3 set, one case of
-# each pair and configuration starts at a random nonzero vstart.
+# Runs the stub pairs from a0 up to a1 at every SEW of the mask in a2 and
+# every LMUL, unmasked (first stub) and masked (second stub). With a3 set, one
+# case of each pair and configuration starts at a random nonzero vstart.
 run_table:
   addi sp, sp, -16
   sw ra, 12(sp)
@@ -243,7 +243,7 @@ run_vstart_traps:
   la t0, fm_skip_trap
   csrw mtvec, t0
   li s9, 0
-  vsetvli t0, zero, e16, m2, tu, mu
+  vsetivli t0, 13, e16, m2, tu, mu
   csrwi vstart, 3
   vredsum.vs v8, v16, v24
   csrwi vstart, 1
