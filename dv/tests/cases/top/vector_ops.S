@@ -357,6 +357,12 @@ table_elementwise:
   pair "vmv.v.v v8, v24", "vmerge.vvm v8, v16, v24, v0"
   pair "vmv.v.x v8, a1", "vmerge.vxm v8, v16, a1, v0"
   pair "vmv.v.i v8, -5", "vmerge.vim v8, v16, 7, v0"
+
+  # destination among the sources
+  pair "vadd.vv v8, v8, v24", "vsub.vv v8, v24, v8, v0.t"
+  pair "vmul.vv v8, v8, v8", "vmulh.vx v8, v8, a1, v0.t"
+  pair "vmslt.vv v8, v8, v24", "vmsne.vi v8, v8, 3, v0.t"
+  pair "vsra.vv v8, v16, v8", "vmaxu.vx v8, v8, a1, v0.t"
 table_elementwise_end:
 
   .balign 16
@@ -369,6 +375,7 @@ table_reduction:
   pair_vs vredminu
   pair_vs vredmax
   pair_vs vredmaxu
+  pair "vredsum.vs v8, v16, v8", "vredxor.vs v8, v8, v8, v0.t"
 table_reduction_end:
 
   .balign 16
@@ -397,6 +404,7 @@ table_custom32:
   pair "vdot4u_vx 8, 16, 11, 1", "vdot4u_vx 8, 16, 11, 0"
   pair "vrequant_vx 8, 16, 11, 1", "vrequant_vx 8, 16, 11, 0"
   pair "vrsqrt_v 8, 16, 1", "vrsqrt_v 8, 16, 0"
+  pair "vdot4_vv 8, 8, 8, 1", "vrequant_vx 8, 8, 11, 0"
 table_custom32_end:
 
   .balign 16
