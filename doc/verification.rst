@@ -413,7 +413,7 @@ prints one result line, for example
        scalar-move and mask load and store instruction of the subset and
        every custom-0 instruction, at every SEW (custom-0 at its own) and at
        LMUL 1 to 8, unmasked and masked, with vl up to three below VLMAX
-       (see below).
+       (see below). A few forms also name the destination as a source.
      -
    * - ``vector_memory``
      - both
@@ -426,9 +426,9 @@ prints one result line, for example
    * - ``vector_chain``
      - both
      - On the same cores, every ordered pair of the ALU, multiply, NLU and
-       load-store pipes as read after write, write after read and write
-       after write at SEW 16 and LMUL 1 to 8, each result stored by a
-       chained ``vse16``. Then a vector store and an overlapping load and a
+       load-store pipes and the reduction network as read after write,
+       write after read and write after write at SEW 16 and LMUL 1 to 8,
+       each result stored by a chained ``vse16``. Then a vector store and an overlapping load and a
        load and an overlapping store, 24 times, while the other cores do
        the same and a strided store and load put every lane of every core
        on one bank, and the DMA writes the cluster's first 4 KiB.

@@ -10,6 +10,7 @@
   .equ ONE_BANK_ELEMENTS, 16
   .equ DMA_BLOCKS, 4
   .equ DMA_BLOCK_BYTES, 1024
+  .equ STUBS, 5
 
   .text
   .globl main
@@ -61,10 +62,11 @@ main:
   call vector_signature
   j vector_finish
 
-# Every ordered pair of the ALU, multiply, NLU and load-store pipes at SEW 16
-# and LMUL code a6: read after write (producer writes v8, consumer reads it),
-# write after read (consumer reads v8, producer overwrites it at once) and
-# write after write. Each result goes to the ring with a chained store.
+# Every ordered pair of the ALU, multiply, NLU and load-store pipes and the
+# reduction network at SEW 16 and LMUL code a6: read after write (producer
+# writes v8, consumer reads it), write after read (consumer reads v8, producer
+# overwrites it at once) and write after write. Each result goes to the ring
+# with a chained store.
 run_pipes:
   addi sp, sp, -16
   sw ra, 12(sp)
@@ -93,7 +95,7 @@ run_pipes:
   jalr t0
   ring_store 16, 16
   addi t3, t3, 1
-  li t0, 4
+  li t0, STUBS
   blt t3, t0, 2b
   addi s7, s7, 1
   blt s7, t0, 1b
@@ -112,7 +114,7 @@ run_pipes:
   ring_store 16, 8
   ring_store 16, 16
   addi t3, t3, 1
-  li t0, 4
+  li t0, STUBS
   blt t3, t0, 4b
   addi s7, s7, 1
   blt s7, t0, 3b
@@ -130,7 +132,7 @@ run_pipes:
   jalr t0
   ring_store 16, 8
   addi t3, t3, 1
-  li t0, 4
+  li t0, STUBS
   blt t3, t0, 6b
   addi s7, s7, 1
   blt s7, t0, 5b
@@ -268,6 +270,9 @@ table_producer:
   .balign 8
   vle16.v v8, (a2)
   ret
+  .balign 8
+  vredsum.vs v8, v24, v16
+  ret
 
   .balign 16
 table_consumer:
@@ -282,6 +287,9 @@ table_consumer:
   ret
   .balign 8
   vse16.v v8, (a3)
+  ret
+  .balign 8
+  vredmaxu.vs v16, v8, v24
   ret
 
   .data
