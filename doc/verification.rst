@@ -611,6 +611,10 @@ per test and point. The goal is at least one hit per point over
    * - ``remote_access_qactive``
      - QACTIVE raised by remote accesses to a stopped cluster. The
        interface specification does not require it, so it is recorded only.
+   * - ``vector_dma_pending_polls_C``
+     - Status reads in ``vector_chain`` that found a DMA copy of cluster C
+       still pending after its contention phase, which shows that the DMA
+       writes lasted through it
 
 Running
 -------

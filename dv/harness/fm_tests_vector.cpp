@@ -112,8 +112,19 @@ std::string run_vector_program(Sim &sim, const Options &options, const std::stri
   const uint32_t code = vector.finish(limit);
   if (code != 0) throw TestFailure(format("the program ended with code 0x%x", code));
   vector.compare("vec_signature", "vec_signature_end");
-  return format("cycles=%llu harts=%u axi: %s compare=%s", static_cast<unsigned long long>(sim.env.cycle),
-                2 * kBuild.cores, sim.dram.settings.describe().c_str(), vector.mode().c_str());
+
+  // DMA status reads that found a copy still pending after the contention
+  std::string dma;
+  uint32_t polls = 0;
+  if (vector.run.program.image.symbol("vec_dma_polls", polls)) {
+    for (unsigned cluster : {0u, last_cluster()}) {
+      const uint32_t count = sim.dram.read32(polls + 4 * cluster);
+      sim.dram.cover[format("vector_dma_pending_polls_%u", cluster)] += count;
+      dma += format(" dma_pending_polls_%u=%u", cluster, count);
+    }
+  }
+  return format("cycles=%llu harts=%u%s axi: %s compare=%s", static_cast<unsigned long long>(sim.env.cycle),
+                2 * kBuild.cores, dma.c_str(), sim.dram.settings.describe().c_str(), vector.mode().c_str());
 }
 
 const RegisterTests registered({

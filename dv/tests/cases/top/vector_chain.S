@@ -10,6 +10,7 @@
   .equ ONE_BANK_ELEMENTS, 16
   .equ DMA_BLOCKS, 4
   .equ DMA_BLOCK_BYTES, 1024
+  .equ DMA_ROWS, 4
   .equ STUBS, 5
 
   .text
@@ -52,13 +53,7 @@ main:
   sw zero, 0(t0)
   li a0, FM_EVT_BARRIER(1)
   call vector_wait_event
-  bnez s1, 1f
-  call dma_start
-1:
   call run_contention
-  bnez s1, 2f
-  call dma_finish
-2:
   call vector_signature
   j vector_finish
 
@@ -144,12 +139,22 @@ run_pipes:
 # A vector store then an overlapping load, a load then an overlapping store,
 # and a strided store and load that put every element on one bank. Every
 # core's one-bank area starts on the same bank, and the unit-stride accesses
-# cover every bank, while the DMA writes the cluster's first 4 KiB.
+# cover every bank. Core 0 keeps the DMA writing the cluster's first 4 KiB:
+# it pushes a copy every round and waits for the one of two rounds before.
 run_contention:
   addi sp, sp, -16
   sw ra, 12(sp)
   li s7, CONTENTION_ROUNDS
+  li s9, 0
+  li s10, 0
 1:
+  bnez s1, 2f
+  call dma_push
+  li t0, CONTENTION_ROUNDS - 2
+  bgt s7, t0, 2f
+  srli a0, s9, 16
+  call dma_wait
+2:
   vsetvli t0, zero, e32, m8, tu, mu
   rand
   andi t2, s5, 0x3C
@@ -185,20 +190,34 @@ run_contention:
 
   addi s7, s7, -1
   bnez s7, 1b
+
+  bnez s1, 3f
+  srli a0, s9, 8
+  call dma_wait
+  mv a0, s9
+  call dma_wait
+  slli t0, s0, 2
+  la t1, vec_dma_polls
+  add t1, t1, t0
+  sw s10, 0(t1)
+3:
   lw ra, 12(sp)
   addi sp, sp, 16
   ret
 
-# Core 0 queues copies of the program image into the cluster's first 4 KiB,
-# which no core reads, and keeps their IDs in s9 (one byte each)
-dma_start:
-  li a0, FM_DRAM_BASE
+# Pushes a copy of DMA_ROWS rows of DRAM into one 1 KiB of the cluster's
+# first 4 KiB, which no core reads, and shifts its ID into s9
+dma_push:
+  andi t2, s7, DMA_BLOCKS - 1
+  li t0, DMA_ROWS * DMA_BLOCK_BYTES
+  mul t0, t0, t2
+  la a0, vec_dma_source
+  add a0, a0, t0
+  slli t0, t2, 10
   li a1, FM_TCDM_BASE
+  add a1, a1, t0
   slli t0, s0, 24
   add a1, a1, t0
-  li s9, 0
-  li t2, 0
-1:
   li t0, FM_DMA_SRC
   sw a0, 0(t0)
   li t0, FM_DMA_DST
@@ -207,49 +226,42 @@ dma_start:
   li t1, DMA_BLOCK_BYTES
   sw t1, 0(t0)
   li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
+  sw t1, 0(t0)
   li t0, FM_DMA_DST_STRIDE1
   sw zero, 0(t0)
   li t0, FM_DMA_SRC_STRIDE2
   sw zero, 0(t0)
   li t0, FM_DMA_DST_STRIDE2
   sw zero, 0(t0)
-  li t1, 1
+  li t1, DMA_ROWS
   li t0, FM_DMA_COUNT1
   sw t1, 0(t0)
+  li t1, 1
   li t0, FM_DMA_COUNT2
   sw t1, 0(t0)
   li t0, FM_DMA_PUSH
   lw t1, 0(t0)
   bltz t1, dma_failed
-  slli t0, t2, 3
-  sll t1, t1, t0
+  slli s9, s9, 8
   or s9, s9, t1
-  li t1, DMA_BLOCK_BYTES
-  add a0, a0, t1
-  add a1, a1, t1
-  addi t2, t2, 1
-  li t0, DMA_BLOCKS
-  blt t2, t0, 1b
   ret
 
-# Waits until every queued copy has left the pending state, and fails the
-# test unless each one is done
-dma_finish:
-  li t2, DMA_BLOCKS
-1:
-  andi t1, s9, 0xFF
+# Waits until the copy with the ID in a0 bits 7:0 has left the pending state
+# and fails the test unless it is done. Pending answers are counted in s10,
+# and the harness reads the count to tell that the copies overlapped.
+dma_wait:
+  andi t1, a0, 0xFF
   slli t1, t1, 2
   li t0, FM_DMA_DESC_STATUS(0)
   add t0, t0, t1
-2:
+1:
   lw t1, 0(t0)
-  beqz t1, 2b
+  bnez t1, 2f
+  addi s10, s10, 1
+  j 1b
+2:
   li t0, FM_DMA_DONE
   bne t1, t0, dma_failed
-  srli s9, s9, 8
-  addi t2, t2, -1
-  bnez t2, 1b
   ret
 
 dma_failed:
@@ -298,3 +310,14 @@ table_consumer:
   .globl vec_bank_row
 vec_bank_row:
   .word 0
+
+# Pending answers per cluster, for the harness only
+  .balign 4
+  .globl vec_dma_polls
+vec_dma_polls:
+  .zero 16
+
+  .section .bss
+  .balign 64
+vec_dma_source:
+  .zero DMA_BLOCKS * DMA_ROWS * DMA_BLOCK_BYTES
