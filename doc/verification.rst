@@ -419,19 +419,21 @@ prints one result line, for example
      - both
      - The same program with the unit-stride, strided and indexed
        (ordered and unordered) loads and stores, at every EEW, SEW and LMUL
-       where the groups are legal. Reductions,
-       ``vcpop.m`` and ``vfirst.m`` with a nonzero ``vstart`` must raise an
-       illegal-instruction exception and leave ``vstart`` as it was.
+       where the groups are legal. Reductions, ``vcpop.m`` and
+       ``vfirst.m`` with a nonzero ``vstart`` must raise an
+       illegal-instruction exception and leave ``vstart`` as it was, and a few instructions with vl 0 must
+       write nothing.
      -
    * - ``vector_chain``
      - both
      - On the same cores, every ordered pair of the ALU, multiply, NLU and
        load-store pipes and the reduction network as read after write,
        write after read and write after write at SEW 16 and LMUL 1 to 8,
-       each result stored by a chained ``vse16``. Then a vector store and an overlapping load and a
-       load and an overlapping store, 24 times, while the other cores do
-       the same and a strided store and load put every lane of every core
-       on one bank, and the DMA writes the cluster's first 4 KiB.
+       each result stored by a chained ``vse16``. Then 24 rounds of a
+       vector store and an overlapping load, a load and an overlapping
+       store, and a strided store, byte store and load that put every lane
+       of every core on one bank, while core 0 keeps the DMA writing the
+       cluster's first 4 KiB (a copy pushed every round).
      - DR-2
 
 The mesh programs synchronize their clusters through the host, because
@@ -613,8 +615,8 @@ per test and point. The goal is at least one hit per point over
        interface specification does not require it, so it is recorded only.
    * - ``vector_dma_pending_polls_C``
      - Status reads in ``vector_chain`` that found a DMA copy of cluster C
-       still pending after its contention phase, which shows that the DMA
-       writes lasted through it
+       still pending when core 0 waited for it, which shows that the DMA
+       writes overlapped the contention rounds
 
 Running
 -------

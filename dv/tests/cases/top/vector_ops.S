@@ -262,6 +262,18 @@ run_vstart_traps:
 1:
   vsetvli t0, zero, e8, m1, tu, mu
   vse8.v v8, (s6)
+
+  # vl zero writes nothing, and the scalar results are 0 and -1
+  vsetivli t0, 0, e16, m2, tu, mu
+  vadd.vv v8, v16, v24
+  vredsum.vs v8, v16, v24
+  vmv.s.x v8, a1
+  vse16.v v8, (s6)
+  vcpop.m a4, v16
+  vfirst.m a5, v16
+  vmv.x.s a6, v16
+  vsetvli t0, zero, e8, m2, tu, mu
+  vse8.v v8, (s6)
   ret
 
 # Stubs: 16 bytes a pair, unmasked first
