@@ -421,8 +421,8 @@ prints one result line, for example
        (ordered and unordered) loads and stores, at every EEW, SEW and LMUL
        where the groups are legal. Reductions, ``vcpop.m`` and
        ``vfirst.m`` with a nonzero ``vstart`` must raise an
-       illegal-instruction exception and leave ``vstart`` as it was, and a few instructions with vl 0 must
-       write nothing.
+       illegal-instruction exception and leave ``vstart`` as it was, and a
+       few instructions with vl 0 must write nothing.
      -
    * - ``vector_chain``
      - both
