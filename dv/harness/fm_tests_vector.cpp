@@ -113,7 +113,7 @@ std::string run_vector_program(Sim &sim, const Options &options, const std::stri
   if (code != 0) throw TestFailure(format("the program ended with code 0x%x", code));
   vector.compare("vec_signature", "vec_signature_end");
 
-  // DMA status reads that found a copy still pending after the contention
+  // DMA status reads that found a copy still pending while core 0 waited for it
   std::string dma;
   uint32_t polls = 0;
   if (vector.run.program.image.symbol("vec_dma_polls", polls)) {
