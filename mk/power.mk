@@ -32,8 +32,8 @@ test-power: $(POWER_BUILD)/tb/Vtb_power
 	test $$fail -eq 0
 
 # Flop bits per clock domain of one cluster, for the harness's gating figure.
-# Yosys takes several minutes per build, so the table is committed and make
-# test only checks that it was generated from the RTL as it stands.
+# The count takes two to six minutes per build, so the table is committed and
+# make test only checks that it was generated from the RTL as it stands.
 GATING_TABLE := syn/fm_gating_bits.tsv
 
 .PHONY: gating-bits

@@ -66,17 +66,113 @@ def check(table_path, file_list):
     sys.exit(f"gating_bits: {table_path} has no source hash")
 
 
-def run_yosys(file_list, build, script, work):
-    netlist = os.path.join(work, f"{build}.json")
-    params = " ".join(f"-G {name}={value}" for name, value in BUILDS[build].items())
-    # The RAM wrappers pick their macros as in synthesis, and the script turns
-    # the macro models into black boxes, so only our own flops are counted
-    commands = (f"read_slang -D FM_ASAP7_MACROS --keep-hierarchy -F {file_list} {MACRO_MODELS} "
-                f"--top fm_cluster {params}; script {script}; write_json {netlist}")
+def yosys(commands, log):
     env = dict(os.environ, TMPDIR="/tmp")
-    subprocess.run(["yosys", "-q", "-p", commands], check=True, env=env)
+    with open(log, "w") as handle:
+        subprocess.run(["yosys", "-q", "-p", commands], check=True, env=env, stdout=handle,
+                       stderr=subprocess.STDOUT)
+
+
+def read_modules(path):
+    """Splits an RTLIL file into its modules, each with the attribute lines above it."""
+    modules = {}
+    pending = []
+    name = None
+    with open(path) as handle:
+        for line in handle:
+            if name is None:
+                if line.startswith("module "):
+                    name = line.split()[1][1:]
+                    body = pending + [line]
+                    pending = []
+                elif line.startswith("attribute "):
+                    pending.append(line)
+                else:
+                    pending = []
+            else:
+                body.append(line)
+                if line == "end\n":
+                    modules[name] = body
+                    name = None
+    return modules
+
+
+def module_classes(modules):
+    """Hashes each module so that modules with equal netlists share a hash.
+
+    Slang gives every instance a module of its own, so each core, lane and bank
+    would be processed again. Generated names are numbered in order of
+    appearance and submodule types are replaced by their own hashes, so
+    modules that differ only in names hash alike and any other difference
+    gives another hash.
+    """
+    hashes = {}
+
+    def visit(name):
+        if name in hashes:
+            return hashes[name]
+        renamed = {}
+        digest = hashlib.sha256()
+        for line in modules[name]:
+            tokens = line.split()
+            if tokens[0] == "module":
+                continue
+            for index, token in enumerate(tokens):
+                if tokens[0] == "cell" and index == 1:
+                    if token[1:] in modules:
+                        token = "<" + visit(token[1:]) + ">"
+                elif token.startswith("$"):
+                    token = renamed.setdefault(token, f"${len(renamed)}")
+                digest.update(token.encode() + b" ")
+            digest.update(b"\n")
+        hashes[name] = digest.hexdigest()
+        return hashes[name]
+
+    for name in modules:
+        visit(name)
+    return hashes
+
+
+def is_gate(kind):
+    return kind == "fm_clock_gate" or kind.startswith("fm_clock_gate$")
+
+
+def run_yosys(file_list, build, script, work):
+    """Elaborates one cluster and returns its netlist and the names of the black boxes."""
+    params = " ".join(f"-G {name}={value}" for name, value in BUILDS[build].items())
+    elaborated = os.path.join(work, f"{build}_elaborated.il")
+    # The RAM wrappers pick their macros as in synthesis, and the macro models
+    # become black boxes, so only our own flops are counted
+    yosys(f"read_slang -D FM_ASAP7_MACROS --keep-hierarchy -F {file_list} {MACRO_MODELS} "
+          f"--top fm_cluster {params}; blackbox fm_fakeram_1rw* fake*; hierarchy -top fm_cluster; "
+          f"proc; opt_clean; write_rtlil {elaborated}", os.path.join(work, f"{build}_elaborate.log"))
+
+    # Every instance of a class is given the class's first module
+    modules = read_modules(elaborated)
+    hashes = module_classes(modules)
+    first = {}
+    for name in sorted(modules):
+        first.setdefault(hashes[name], name)
+    representative = {name: first[hashes[name]] for name in modules}
+    shared = os.path.join(work, f"{build}_shared.il")
+    with open(shared, "w") as handle:
+        for name, body in modules.items():
+            if representative[name] != name:
+                continue
+            for line in body:
+                tokens = line.split()
+                if tokens[0] == "cell" and tokens[1][1:] in modules:
+                    line = line.replace(tokens[1], "\\" + representative[tokens[1][1:]], 1)
+                handle.write(line)
+    blackboxes = {name for name, body in modules.items() if representative[name] == name
+                  and any(line.strip() == "attribute \\blackbox 1" for line in body)}
+
+    netlist = os.path.join(work, f"{build}.json")
+    yosys(f"read_rtlil {shared}; script {script}; write_json {netlist}",
+          os.path.join(work, f"{build}_count.log"))
     with open(netlist) as handle:
-        return json.load(handle)
+        design = json.load(handle)["modules"]
+    return design, blackboxes
 
 
 def parameter(cell, name):
@@ -84,47 +180,185 @@ def parameter(cell, name):
     return int(value, 2) if isinstance(value, str) else int(value)
 
 
-def count_domains(netlist):
-    module = netlist["modules"]["fm_cluster"]
-    clock_bits = module["ports"][ROOT_DOMAIN]["bits"]
-    drivers = {clock_bits[0]: ROOT_DOMAIN}
-    gates = {}
+class Module:
+    """The cells of one module class, with the driver of every net bit."""
 
-    # Every gate output is a clock domain, parented by the domain on its input
-    for name, cell in module["cells"].items():
-        if cell["type"].startswith("fm_clock_gate"):
-            drivers[cell["connections"]["o_clk"][0]] = name
-            gates[name] = cell["connections"]["i_clk"][0]
+    def __init__(self, netlist, blackboxes):
+        self.ports = {port: info["bits"] for port, info in netlist["ports"].items()}
+        self.outputs = [bit for port, info in netlist["ports"].items()
+                        if info["direction"] != "input" for bit in info["bits"]]
+        self.drivers = {}
+        for port, info in netlist["ports"].items():
+            if info["direction"] == "input":
+                for index, bit in enumerate(info["bits"]):
+                    self.drivers[bit] = ("input", port, index)
 
-    bits = {domain: 0 for domain in drivers.values()}
+        # Cells as name, kind, input bits and counted bits. Memories are
+        # split into their read ports, which the write ports serve.
+        self.cells = []
+        self.memories = {}
+        self.children = {}
+        self.gates = {}
+        for cell_name, cell in netlist["cells"].items():
+            kind = cell["type"]
+            connections = cell["connections"]
+            directions = cell.get("port_directions")
+            if directions is None or set(directions) != set(connections):
+                sys.exit(f"gating_bits: no port directions on {cell_name} ({kind})")
+            outputs = [port for port in connections if directions[port] != "input"]
+            if kind == "$mem_v2":
+                self.add_memory(cell_name, cell)
+                continue
+            if not kind.startswith("$") and not is_gate(kind) and kind not in blackboxes:
+                self.children[cell_name] = (kind, connections)
+                for port in outputs:
+                    for index, bit in enumerate(connections[port]):
+                        self.drivers[bit] = ("child", cell_name, port, index)
+                continue
+            if is_gate(kind):
+                self.gates[cell_name] = (len(self.cells), connections["i_clk"][0])
+            counted = []
+            if re.match(r"^\$_?.*dff", kind):
+                counted = [(connections["CLK"][0], parameter(cell, "WIDTH"))]
+            inputs = [bit for port in connections if directions[port] == "input"
+                      for bit in connections[port]]
+            index = len(self.cells)
+            self.cells.append((cell_name, kind, inputs, counted, None))
+            for port in outputs:
+                for bit in connections[port]:
+                    self.drivers[bit] = ("cell", index)
+
+    def add_memory(self, cell_name, cell):
+        connections = cell["connections"]
+        width = parameter(cell, "WIDTH")
+        address = parameter(cell, "ABITS")
+        # An array without write ports is a constant table, not storage
+        writes = []
+        storage = []
+        if parameter(cell, "WR_PORTS") > 0:
+            writes = [bit for port in ("WR_CLK", "WR_EN", "WR_ADDR", "WR_DATA")
+                      for bit in connections[port]]
+            storage = [(connections["WR_CLK"][0], width * parameter(cell, "SIZE"))]
+        self.memories[cell_name] = (writes, storage)
+        clocked = parameter(cell, "RD_CLK_ENABLE")
+        for port in range(parameter(cell, "RD_PORTS")):
+            inputs = (connections["RD_ADDR"][port * address:(port + 1) * address]
+                      + [connections[name][port] for name in ("RD_CLK", "RD_EN", "RD_ARST", "RD_SRST")])
+            counted = [(connections["RD_CLK"][port], width)] if clocked >> port & 1 else []
+            index = len(self.cells)
+            self.cells.append((cell_name, "$mem_v2", inputs, counted, cell_name))
+            for bit in connections["RD_DATA"][port * width:(port + 1) * width]:
+                self.drivers[bit] = ("cell", index)
+
+
+class Instance:
+    def __init__(self, module, path, parent, connections):
+        self.module = module
+        self.path = path
+        self.parent = parent
+        self.connections = connections
+        self.children = {}
+        self.live_bits = set()
+        self.live_cells = set()
+        self.live_memories = set()
+        self.clocks = {}
+
+    def name(self, cell_name):
+        return f"{self.path}.{cell_name}" if self.path else cell_name
+
+
+def count_domains(design, blackboxes):
+    modules = {}
+
+    def module(name):
+        if name not in modules:
+            modules[name] = Module(design[name], blackboxes)
+        return modules[name]
+
+    root = Instance(module("fm_cluster"), "", None, {})
+    instances = [root]
+    for instance in instances:
+        for cell_name, (kind, connections) in instance.module.children.items():
+            if kind not in design:
+                sys.exit(f"gating_bits: {instance.name(cell_name)} ({kind}) has no netlist")
+            child = Instance(module(kind), instance.name(cell_name), instance, connections)
+            instance.children[cell_name] = child
+            instances.append(child)
+
+    # Only logic that reaches an output of the cluster counts, as after
+    # flattening and clean-up: ports a parent leaves open do not keep the
+    # flops behind them
+    pending = [(root, bit) for bit in root.module.outputs]
+    while pending:
+        instance, bit = pending.pop()
+        if isinstance(bit, str) or bit in instance.live_bits:
+            continue
+        instance.live_bits.add(bit)
+        driver = instance.module.drivers.get(bit)
+        if driver is None:
+            continue
+        if driver[0] == "input":
+            if instance.parent is not None:
+                pending.append((instance.parent, instance.connections[driver[1]][driver[2]]))
+        elif driver[0] == "child":
+            child = instance.children[driver[1]]
+            pending.append((child, child.module.ports[driver[2]][driver[3]]))
+        elif driver[1] not in instance.live_cells:
+            instance.live_cells.add(driver[1])
+            _, _, inputs, _, memory = instance.module.cells[driver[1]]
+            pending += [(instance, input_bit) for input_bit in inputs]
+            if memory is not None and memory not in instance.live_memories:
+                instance.live_memories.add(memory)
+                pending += [(instance, input_bit) for input_bit in instance.module.memories[memory][0]]
+
+    def domain(instance, bit):
+        """The domain of a clock net: i_clk or the path of the gate that drives it."""
+        if bit not in instance.clocks:
+            instance.clocks[bit] = None
+            local = instance.module
+            driver = local.drivers.get(bit)
+            found = None
+            if driver is None:
+                pass
+            elif driver[0] == "cell":
+                cell_name, kind = local.cells[driver[1]][:2]
+                if is_gate(kind):
+                    found = instance.name(cell_name)
+            elif driver[0] == "child":
+                child = instance.children[driver[1]]
+                found = domain(child, child.module.ports[driver[2]][driver[3]])
+            elif instance.parent is not None:
+                found = domain(instance.parent, instance.connections[driver[1]][driver[2]])
+            elif driver[1] == ROOT_DOMAIN:
+                found = ROOT_DOMAIN
+            instance.clocks[bit] = found
+        return instance.clocks[bit]
+
+    bits = {ROOT_DOMAIN: 0}
+    parents = {}
     unknown = []
-
-    def add(clock, count, cell_name):
-        domain = drivers.get(clock)
-        if domain is None:
-            unknown.append(cell_name)
-        else:
-            bits[domain] += count
-
-    for name, cell in module["cells"].items():
-        kind = cell["type"]
-        if kind == "$mem_v2":
-            # An array without write ports is a constant table, not storage
-            width = parameter(cell, "WIDTH")
-            if parameter(cell, "WR_PORTS") > 0:
-                add(cell["connections"]["WR_CLK"][0], width * parameter(cell, "SIZE"), name)
-            read_ports = parameter(cell, "RD_PORTS")
-            clocked = parameter(cell, "RD_CLK_ENABLE")
-            for port in range(read_ports):
-                if clocked >> port & 1:
-                    add(cell["connections"]["RD_CLK"][port], width, name)
-        elif re.match(r"^\$_?.*dff", kind):
-            add(cell["connections"]["CLK"][0], parameter(cell, "WIDTH"), name)
+    for instance in instances:
+        for cell_name, (index, clock) in instance.module.gates.items():
+            if index in instance.live_cells:
+                bits[instance.name(cell_name)] = 0
+                parents[instance.name(cell_name)] = domain(instance, clock)
+    for instance in instances:
+        counted = []
+        for index in sorted(instance.live_cells):
+            cell_name, _, _, flops, _ = instance.module.cells[index]
+            counted += [(clock, count, cell_name) for clock, count in flops]
+        for cell_name in sorted(instance.live_memories):
+            counted += [(clock, count, cell_name)
+                        for clock, count in instance.module.memories[cell_name][1]]
+        for clock, count, cell_name in counted:
+            found = domain(instance, clock)
+            if found is None:
+                unknown.append(instance.name(cell_name))
+            else:
+                bits[found] += count
 
     if unknown:
-        sys.exit("gating_bits: flops on an unknown clock: " + ", ".join(sorted(unknown)[:10]))
-
-    parents = {name: drivers.get(clock) for name, clock in gates.items()}
+        sys.exit("gating_bits: flops on an unknown clock: " + ", ".join(sorted(set(unknown))[:10]))
     if None in parents.values():
         sys.exit("gating_bits: a clock gate is driven by an unknown clock")
     return bits, parents, len(unknown)
@@ -149,7 +383,7 @@ def main():
         work = args.work or scratch
         os.makedirs(work, exist_ok=True)
         for build in args.builds:
-            bits, parents, unassigned = count_domains(run_yosys(args.file_list, build, args.script, work))
+            bits, parents, unassigned = count_domains(*run_yosys(args.file_list, build, args.script, work))
             for domain in sorted(bits, key=lambda name: (name != ROOT_DOMAIN, name)):
                 rows.append((build, domain, parents.get(domain, "-"), bits[domain]))
             rows.append((build, "unassigned", "-", unassigned))
