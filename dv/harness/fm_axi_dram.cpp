@@ -53,6 +53,10 @@ void AxiDram::add_error_range(uint32_t base, uint32_t size, AxiResp resp) {
   error_ranges_.push_back({base, size, resp});
 }
 
+void AxiDram::add_delay_range(uint32_t base, uint32_t size, unsigned latency_min, unsigned latency_max) {
+  delay_ranges_.push_back({base, size, latency_min, std::max(latency_min, latency_max)});
+}
+
 // Backdoor
 
 void AxiDram::read(uint32_t address, void *data, size_t length) const {
@@ -110,6 +114,7 @@ void AxiDram::clear_channels() {
   write_responses_.clear();
   early_data_.clear();
   read_log_.clear();
+  write_log_.clear();
   awready_ = wready_ = arready_ = false;
   bvalid_ = rvalid_ = false;
   r_active_ = false;
@@ -117,7 +122,13 @@ void AxiDram::clear_channels() {
   cycles_out_of_reset_ = 0;
 }
 
-unsigned AxiDram::latency() { return env_.random.range(settings.latency_min, settings.latency_max); }
+unsigned AxiDram::latency(const Burst &burst) {
+  for (const auto &range : delay_ranges_) {
+    const uint64_t base = range[0];
+    if (burst.address < base + range[1] && burst.end() > base) return env_.random.range(range[2], range[3]);
+  }
+  return env_.random.range(settings.latency_min, settings.latency_max);
+}
 
 AxiResp AxiDram::response_for(uint32_t address, uint64_t end) const {
   for (const auto &range : error_ranges_) {
@@ -218,6 +229,8 @@ void AxiDram::accept_write_address(const Address &request) {
   ++cover[format("aw_beats_%u", burst.beats)];
   if (burst.resp != kAxiOkay) ++cover[format("write_%s", resp_name(burst.resp))];
   if (request.size == 2) ++cover["aw_single_word"];
+  burst.log_index = write_log_.size();
+  write_log_.push_back({env_.cycle, burst.address, burst.beats});
   write_data_.push_back(burst);
   cover["writes_outstanding_max"] = std::max<uint64_t>(cover["writes_outstanding_max"], writes_outstanding());
 
@@ -237,7 +250,7 @@ void AxiDram::accept_write_data(const Data &beat) {
   Burst &burst = write_data_.front();
   apply_write_beat(burst, beat);
   if (++burst.beat == burst.beats) {
-    burst.ready_at = env_.cycle + latency();
+    burst.ready_at = env_.cycle + latency(burst);
     write_responses_.push_back(burst);
     write_data_.pop_front();
   }
@@ -290,13 +303,14 @@ void AxiDram::accept_read(const Address &request) {
   burst.bytes = 1u << std::min<uint32_t>(request.size, 4);
   burst.serial = ++serial_;
   burst.resp = response_for(burst.address, burst.end());
-  burst.ready_at = env_.cycle + latency();
+  burst.ready_at = env_.cycle + latency(burst);
   if (overlaps(burst, outstanding_writes())) {
     env_.error(format("read at 0x%08x overlaps an outstanding write", burst.address));
   }
   ++reads_accepted_;
   ++cover[format("ar_beats_%u", burst.beats)];
   if (burst.resp != kAxiOkay) ++cover[format("read_%s", resp_name(burst.resp))];
+  burst.log_index = read_log_.size();
   read_log_.push_back({env_.cycle, burst.address, burst.beats});
   reads_.push_back(burst);
   cover["reads_outstanding_max"] = std::max<uint64_t>(cover["reads_outstanding_max"], reads_.size());
@@ -312,6 +326,7 @@ void AxiDram::finish_write() {
   uint64_t oldest = found->serial;
   for (const Burst *other : outstanding_writes()) oldest = std::min(oldest, other->serial);
   if (oldest != found->serial) ++cover["b_out_of_order"];
+  if (found->log_index < write_log_.size()) write_log_[found->log_index].done = env_.cycle;
   write_responses_.erase(found);
 }
 
@@ -329,6 +344,7 @@ void AxiDram::finish_read_beat() {
   r_active_ = true;
   r_active_serial_ = found->serial;
   if (++found->beat == found->beats) {
+    if (found->log_index < read_log_.size()) read_log_[found->log_index].done = env_.cycle;
     reads_.erase(found);
     r_active_ = false;
   }

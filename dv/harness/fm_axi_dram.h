@@ -53,6 +53,11 @@ class AxiDram : public Agent {
   void add_error_range(uint32_t base, uint32_t size, AxiResp resp);
   const std::vector<std::array<uint32_t, 3>> &error_ranges() const { return error_ranges_; }
 
+  // Bursts that touch the range take a latency from [latency_min,
+  // latency_max] instead of the settings' one, for reads from AR and for
+  // writes from the last W beat. The first matching range counts.
+  void add_delay_range(uint32_t base, uint32_t size, unsigned latency_min, unsigned latency_max);
+
   // Backdoor
   void read(uint32_t address, void *data, size_t length) const;
   void write(uint32_t address, const void *data, size_t length);
@@ -64,12 +69,22 @@ class AxiDram : public Agent {
   uint32_t mailbox_value() const { return mailbox_value_; }
   void clear_mailbox();
 
+  // Cycles of the address handshake and of the last R beat or the B
+  // handshake, 0 while outstanding
   struct ReadRecord {
     uint64_t cycle;
     uint32_t address;
     unsigned beats;
+    uint64_t done = 0;
   };
   const std::vector<ReadRecord> &reads_since_reset() const { return read_log_; }
+  struct WriteRecord {
+    uint64_t cycle;
+    uint32_t address;
+    unsigned beats;
+    uint64_t done = 0;
+  };
+  const std::vector<WriteRecord> &writes_since_reset() const { return write_log_; }
   unsigned reads_outstanding() const { return static_cast<unsigned>(reads_.size()); }
   unsigned writes_outstanding() const {
     return static_cast<unsigned>(write_data_.size() + write_responses_.size());
@@ -113,6 +128,7 @@ class AxiDram : public Agent {
     uint64_t serial = 0;
     uint64_t ready_at = 0;
     unsigned beat = 0;
+    size_t log_index = 0;
 
     uint32_t beat_address(unsigned index) const;
     uint64_t end() const { return static_cast<uint64_t>(address & ~(bytes - 1)) + beats * bytes; }
@@ -124,7 +140,7 @@ class AxiDram : public Agent {
   bool check_address(const Address &request, const char *channel);
   bool overlaps(const Burst &burst, const std::vector<const Burst *> &others) const;
   AxiResp response_for(uint32_t address, uint64_t end) const;
-  unsigned latency();
+  unsigned latency(const Burst &burst);
   void accept_write_address(const Address &request);
   void accept_write_data(const Data &beat);
   void apply_write_beat(Burst &burst, const Data &beat);
@@ -139,6 +155,7 @@ class AxiDram : public Agent {
 
   std::unordered_map<uint32_t, std::unique_ptr<Page>> memory_;
   std::vector<std::array<uint32_t, 3>> error_ranges_;
+  std::vector<std::array<uint32_t, 4>> delay_ranges_;
 
   std::vector<Burst> reads_;
   std::deque<Burst> write_data_;
@@ -148,6 +165,7 @@ class AxiDram : public Agent {
   uint64_t reads_accepted_ = 0;
   uint64_t writes_accepted_ = 0;
   std::vector<ReadRecord> read_log_;
+  std::vector<WriteRecord> write_log_;
   unsigned cycles_out_of_reset_ = 0;
 
   bool mailbox_written_ = false;
