@@ -96,6 +96,10 @@ bool Reference::run(uint64_t max_steps, uint32_t &exit_code, std::string &reason
   return false;
 }
 
+bool Reference::add_race_range(uint32_t base, uint32_t size) {
+  return fm_model_add_race_range(model_, base, size) == 0;
+}
+
 // Lockstep
 
 void Reference::commit(const CommitRecord &record) {

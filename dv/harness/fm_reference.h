@@ -56,6 +56,8 @@ class Reference {
   bool finished(uint32_t &exit_code) const { return fm_model_finished(model_, &exit_code) != 0; }
   // False where the model cannot answer with bus errors
   bool add_error_range(uint32_t base, uint32_t size);
+  // Words that harts race on by design; loads there take the RTL's value
+  bool add_race_range(uint32_t base, uint32_t size);
 
   // Runs every started hart round robin until the test mailbox is written
   bool run(uint64_t max_steps, uint32_t &exit_code, std::string &reason);

@@ -84,6 +84,12 @@ int fm_model_write_memory(fm_model_t *model, uint32_t address, const void *data,
 // error completion for the DMA
 int fm_model_add_error_range(fm_model_t *model, uint32_t base, uint32_t size);
 
+// Words that harts of different clusters race on by design, such as a flag
+// that one cluster polls while another sets it. A scalar load from the range
+// returns the value given with fm_model_set_timed_value, where one is given,
+// because only the design knows which store it saw.
+int fm_model_add_race_range(fm_model_t *model, uint32_t base, uint32_t size);
+
 // Harts
 unsigned fm_model_hart_count(const fm_model_t *model);
 void fm_model_reset_hart(fm_model_t *model, unsigned hart, uint32_t pc);
@@ -107,7 +113,7 @@ void fm_model_hold_interrupts(fm_model_t *model, unsigned hart, int hold);
 // value the specification leaves to timing: mcycle, cycle and the event
 // counters, mip, the DMA, doorbell and bus-error bits of EVT_STATUS and
 // EVT_WAIT, DMA STATUS and PUSH, a DESC_STATUS that the design still reads
-// as pending, DOORBELL, ACTIVITY and MISSES.
+// as pending, DOORBELL, ACTIVITY and MISSES, and scalar loads from a race range.
 void fm_model_set_timed_value(fm_model_t *model, unsigned hart, uint32_t value);
 
 // Interrupt lines, as mip bit numbers (3 software, 7 timer, 11 external, 16 and up local)

@@ -73,6 +73,12 @@ int fm_model_add_error_range(fm_model_t *model, uint32_t base, uint32_t size) {
   return 0;
 }
 
+int fm_model_add_race_range(fm_model_t *model, uint32_t base, uint32_t size) {
+  if (size == 0) return -1;
+  model->system.add_race_range(base, size);
+  return 0;
+}
+
 unsigned fm_model_hart_count(const fm_model_t *model) {
   return static_cast<unsigned>(model->system.harts.size());
 }

@@ -793,6 +793,7 @@ uint32_t Hart::load(uint32_t address, unsigned size, bool sign) {
   uint32_t value = 0;
   if (!system_.load(*this, address, size, value)) throw Trap{kLoadAccess, address};
   if (sign && size < 4) value = static_cast<uint32_t>(sext(value, size * 8));
+  if (system_.in_race_range(address, size)) value = timed(value, ~0u);
   return value;
 }
 

@@ -98,6 +98,18 @@ bool System::error_response(uint32_t address, unsigned size) const {
   return false;
 }
 
+void System::add_race_range(uint32_t base, uint32_t size) {
+  race_ranges_.emplace_back(base, static_cast<uint64_t>(base) + size);
+}
+
+bool System::in_race_range(uint32_t address, unsigned size) const {
+  const uint64_t end = static_cast<uint64_t>(address) + size;
+  for (const auto &range : race_ranges_) {
+    if (address < range.second && end > range.first) return true;
+  }
+  return false;
+}
+
 bool System::is_local_tcdm(const Hart &hart, uint32_t address, unsigned size) const {
   const uint32_t base = kTcdmBase + hart.cluster() * kTcdmStride;
   return address >= base && static_cast<uint64_t>(address) + size <= static_cast<uint64_t>(base) + config.tcdm_bytes;

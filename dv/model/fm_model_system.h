@@ -251,6 +251,10 @@ class System {
   void add_error_range(uint32_t base, uint32_t size);
   bool error_response(uint32_t address, unsigned size) const;
 
+  // Ranges whose loads take the design's value in lockstep
+  void add_race_range(uint32_t base, uint32_t size);
+  bool in_race_range(uint32_t address, unsigned size) const;
+
   // Event unit
   void raise_event(unsigned cluster, unsigned core, unsigned bit);
   bool external_interrupt(unsigned cluster, unsigned core) const;
@@ -278,6 +282,7 @@ class System {
 
   std::unordered_map<uint32_t, std::unique_ptr<uint8_t[]>> dram_pages_;
   std::vector<std::pair<uint64_t, uint64_t>> error_ranges_;
+  std::vector<std::pair<uint64_t, uint64_t>> race_ranges_;
 };
 
 }  // namespace fm
