@@ -17,6 +17,7 @@ System::System(const fm_model_config_t &model_config) : config(model_config) {
     clusters[c].event_mask.assign(config.cores_per_cluster, 0);
     clusters[c].event_irq_mask.assign(config.cores_per_cluster, 0);
     clusters[c].staging.assign(config.cores_per_cluster, DmaDescriptor{});
+    clusters[c].descriptor_status.fill(kDmaDone);
   }
   l2.assign(config.l2_bytes, 0);
   for (unsigned c = 0; c < config.clusters; ++c) {
