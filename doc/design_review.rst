@@ -28,8 +28,14 @@ list in the README repeats every row that is not yet covered.
        write, and a write that overlaps an outstanding read. The serving
        network interface picks its shared-memory port by address.
      - ``make test-memtile`` (store, store, load to one DRAM word with IDs
-       completed out of order); top-level remote case in ``make test``
-     - passes (``make test-memtile``, top ``ordering``)
+       completed out of order); top-level remote case in ``make test``;
+       top ``mesh_order`` (a store in one cluster and a load of the same
+       DRAM word in the next, ordered by a FENCE and an AMO flag)
+     - passes (``make test-memtile``, top ``ordering`` and ``mesh_order``
+       on both builds). In ``mesh_order`` the racing read was held in the
+       AXI bridge until the write response in 40 of 64 rounds on the small
+       build (seed 1), and every load after the unfenced flag already saw
+       the new value.
    * - DR-2
      - A chained ``vse32`` and a later ``vle32`` of one hart to one word:
        a lane of the load is granted before the lane of the store.
@@ -203,7 +209,17 @@ list in the README repeats every row that is not yet covered.
        absorbed.
      - ``make model`` (mesh protocol model) and a top-level double
        ``ndmreset`` case in ``make test``
-     - the model passes and finds the counterexample without the hold (``make model``, ``make model-counterexample``), and ``make test-memtile`` holds the reset until stale responses are absorbed. The top-level double ``ndmreset`` case is open.
+     - the model passes and finds the counterexample without the hold
+       (``make model``, ``make model-counterexample``), and
+       ``make test-memtile`` holds the reset until stale responses are
+       absorbed. Top ``reset_epoch`` passes on both builds. It pulses
+       ``ndmreset`` twice while a refill with 2000 to 3000 cycles of
+       latency is out (small build, seed 1: refill at cycle 42, resets
+       from 148 to 211, response at 2554). The cluster stayed in reset
+       until the stale response arrived and then ran the new boot line.
+       The RTL also holds the cluster after the first reset until that
+       refill is back, as the reset section of the interface
+       specification asks, so no request is made between the two resets.
    * - R-4
      - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
        was written: the restart uses element 5's data as its index.

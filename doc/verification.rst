@@ -114,6 +114,8 @@ the reference and compared.
        compared.
    * - ``DOORBELL``, ``ACTIVITY[u]``, ``MISSES``
      - The whole value
+   * - Scalar loads from a race range that the test declares
+     - The whole value
 
 Interrupts are asynchronous too. The reference holds every hart's
 interrupts and lets a hart take one only at the commit where the RTL
@@ -406,6 +408,55 @@ prints one result line, for example
        or return a wrong value, and after the restart it must boot again and
        find its region intact.
      - DR-10
+   * - ``mesh_order``
+     - both
+     - Core 0 of each cluster writes two DRAM words of its own and one word
+       in the next cluster's shared memory in 32 rounds, and core 1 of the
+       next cluster reads them, each side after a delay that the harness
+       draws per seed and round. The writer stores the racing DRAM word and
+       the shared-memory word, sets a flag in the reader's shared memory
+       with an AMO, stores the fenced DRAM word, fences and sets a second
+       flag. The reader loads the racing word before the first flag, both
+       racing words after it, and all three words after the second flag.
+       The DRAM words answer after 60 to 600 cycles, so that the racing
+       loads reach the AXI bridge while the store is outstanding. After
+       the second flag every load must return the round's value. Before it
+       a load may return the old or the new value, but never the old one
+       after the new one.
+     - DR-1
+   * - ``mesh_dma``
+     - both
+     - Every core of every cluster at once copies 1 KiB from DRAM to its
+       shared memory, then 2D from there to L2 (32-byte rows at a 64-byte
+       pitch), 3D from L2 to DRAM (two pieces per row, planes in reverse
+       order), 3D from shared memory to L2 in 12-byte pieces, 2D from L2
+       to DRAM with a negative stride, and 2D from the next cluster's
+       shared memory to L2 and on to DRAM. The output must match the
+       reference and a byte copy of the same descriptors in the harness.
+     -
+   * - ``mesh_drain``
+     - both
+     - The last core of each cluster pushes four 2 KiB DMA reads from DRAM
+       while every core reads cluster 0's shared memory 256 times. The
+       harness holds ``ARREADY`` low from the start of that phase until
+       every cluster has reached the next barrier, and at least 4000
+       cycles. The reads must all finish with the channel closed (the test
+       fails after 40,000 cycles), ``ARVALID`` must be waiting in all but
+       200 cycles of that window, and the sums and the DMA data must match
+       the harness and the reference. A first pass with the channel open
+       puts the code into the instruction cache.
+     -
+   * - ``reset_epoch``
+     - both
+     - The first and third boot lines answer after 2000 to 3000 cycles.
+       The cluster boots the first line, and while its refill is out
+       ``ndmreset`` is pulsed twice, 0 to 60 cycles apart, with
+       ``BOOT_ADDR`` set to the second and then the third line. A system
+       bus read into the cluster during the second pulse must fail. The
+       first refill must return after the second reset has ended, the
+       harts must read as unavailable until then, no refill of the third
+       line may start before it, and the core must run the third line.
+     - DR-7, R-3
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
@@ -415,8 +466,11 @@ waits for a doorbell. When every interrupt line is high, the harness clears
 the interrupt status and rings every doorbell. In lockstep the reference
 sees the same register writes. Without the trace it runs the program
 beforehand, and the harness rings its doorbells whenever all of its harts
-wait. ``mesh_traffic``, ``mesh_fetch`` and ``mesh_vector`` can run in
-lockstep. The reset
+wait. ``mesh_traffic``, ``mesh_fetch``, ``mesh_vector``, ``mesh_order``,
+``mesh_dma`` and ``mesh_drain`` can run in lockstep. ``mesh_order`` spins on
+flags that another cluster sets, so it declares the flags and its racing
+word as race ranges of the reference, whose scalar loads take the RTL's
+value. The harness checks those values itself. The reset
 tests and ``mesh_bank`` compare end state only, and ``dma_queue`` and
 ``reset_qchannel_traffic`` check themselves.
 
@@ -560,6 +614,21 @@ per test and point. The goal is at least one hit per point over
    * - ``remote_access_qactive``
      - QACTIVE raised by remote accesses to a stopped cluster. The
        interface specification does not require it, so it is recorded only.
+   * - ``order_read_after_write_response``
+     - Reads of a racing word in ``mesh_order`` that the AXI bridge let
+       through within 8 cycles of the write response to that word, so
+       they waited for it
+   * - ``order_new_before_flag``, ``order_new_after_unfenced_flag``,
+       ``order_shared_new_after_unfenced_flag``
+     - Racing loads in ``mesh_order`` that saw the new value before the
+       first flag and after it, in DRAM and in shared memory (recorded
+       only, both orders are legal)
+   * - ``drain_reads_done_with_ar_closed``
+     - Runs of ``mesh_drain`` in which every remote read finished with
+       ``ARREADY`` low
+   * - ``epoch_stale_after_second_reset``
+     - Refills from before two quick resets that returned after the second
+       one ended
 
 Running
 -------

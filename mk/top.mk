@@ -20,7 +20,7 @@ TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchanne
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
 	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma
 TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
-	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic
+	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic mesh_order mesh_dma mesh_drain reset_epoch
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
 	counters_abstract
@@ -45,7 +45,8 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier powe
 	wfi_wake))
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target counters))
 TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
-TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop
+TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop mesh_order mesh_dma mesh_drain \
+	mesh_epoch
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \

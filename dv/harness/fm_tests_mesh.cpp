@@ -2,6 +2,7 @@
 #include "fm_test_util.h"
 
 #include <algorithm>
+#include <map>
 
 namespace fmh {
 
@@ -846,6 +847,413 @@ std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(sim.env.cycle));
 }
 
+// Two quick ndmresets with the refill of the first boot line still out. The
+// first and third boot lines answer only after a long delay, so that refill
+// is still outstanding when the second reset ends, and the epoch bit has
+// flipped back to its value. The cluster must stay in reset until that
+// response has been absorbed, or the stale line would be installed for the
+// third line's refill and the core would exit with the first line's code.
+constexpr uint32_t kEpochSlowBytes = 256;
+
+std::string test_reset_epoch(Sim &sim, const Options &options) {
+  sim.dram.settings = AxiSettings{};
+  sim.dram.settings.latency_min = sim.env.random.range(4, 40);
+  sim.dram.settings.latency_max = sim.env.random.range(sim.dram.settings.latency_min, 120);
+  const unsigned slow = sim.env.random.range(2000, 3000);
+  sim.budget = 100000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/mesh_epoch"), false);
+  const uint32_t entries[3] = {run.program.symbol("epoch_entry_1"), run.program.symbol("epoch_entry_2"),
+                               run.program.symbol("epoch_entry_3")};
+  sim.dram.add_delay_range(entries[0], kEpochSlowBytes, slow, slow);
+  sim.dram.add_delay_range(entries[2], kEpochSlowBytes, slow, slow);
+
+  auto line_read = [&](uint32_t entry, uint64_t after) -> const AxiDram::ReadRecord * {
+    for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+      if (read.cycle >= after && fetches_line(read, entry)) return &read;
+    }
+    return nullptr;
+  };
+
+  // Boot the first line through a first ndmreset
+  sim.apb_write(kDmControl, kDmActive);
+  ndmreset(sim, true);
+  sim.apb_write(kApbBootAddr, entries[0]);
+  sim.apb_write(kApbFetchEn, 1);
+  ndmreset(sim, false);
+  sim.wait([&] { return line_read(entries[0], 0) != nullptr; }, 4000, "the refill of the first boot line");
+  const size_t first_index = line_read(entries[0], 0) - sim.dram.reads_since_reset().data();
+  sim.run(sim.env.random.range(0, 200));
+
+  // Two resets back to back, the second one with a system bus read into the
+  // cluster while it is in reset
+  const uint64_t first_reset = sim.env.cycle;
+  ndmreset(sim, true);
+  sim.apb_write(kApbBootAddr, entries[1]);
+  ndmreset(sim, false);
+  const uint64_t first_release = sim.env.cycle;
+  const bool held_between = (sim.apb_read(kDmStatus) & kAllUnavailable) != 0;
+  sim.run(sim.env.random.range(0, 60));
+  ndmreset(sim, true);
+  sim.apb_write(kApbBootAddr, entries[2]);
+  const SbResult during = sba_access(sim, false, kTcdmBase + kProbeOffset);
+  if (!during.error) {
+    throw TestFailure(format("system bus read of cluster 0 during ndmreset answered 0x%08x without error",
+                             during.data));
+  }
+  ndmreset(sim, false);
+  const uint64_t released = sim.env.cycle;
+  const AxiDram::ReadRecord first = sim.dram.reads_since_reset()[first_index];
+  if (first.done != 0) {
+    throw TestFailure(format("the first refill (cycle %llu) returned at cycle %llu, before the second reset ended at "
+                             "%llu, so nothing could alias",
+                             static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(first.done),
+                             static_cast<unsigned long long>(released)));
+  }
+
+  // The cluster must stay in reset while the stale refill is out
+  const bool held = (sim.apb_read(kDmStatus) & kAllUnavailable) != 0;
+  sim.wait([&] { return sim.dram.reads_since_reset()[first_index].done != 0; }, slow + 1000,
+           "the response of the first refill");
+  const uint64_t stale_done = sim.dram.reads_since_reset()[first_index].done;
+  unsigned stale = 0;
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+    stale += read.cycle < released && read.done > released;
+  }
+  sim.dram.cover["epoch_stale_after_second_reset"] += stale;
+  const AxiDram::ReadRecord *early = line_read(entries[2], released);
+  if (early && early->cycle < stale_done) {
+    throw TestFailure(format("the refill of the third boot line started at cycle %llu, while the refill from before "
+                             "the first reset was still out (returned at %llu)",
+                             static_cast<unsigned long long>(early->cycle),
+                             static_cast<unsigned long long>(stale_done)));
+  }
+  if (!held) throw TestFailure("the harts read as available right after the second ndmreset with a refill out");
+
+  sim.wait([&] { return line_read(entries[2], released) != nullptr; }, 4000, "the refill of the third boot line");
+  const uint64_t third_refill = line_read(entries[2], released)->cycle;
+  const bool second_fetched = line_read(entries[1], first_reset) != nullptr;
+  const uint32_t code = run.finish(slow + 20000);
+  if (code != 0x33) {
+    throw TestFailure(format("the program ended with code 0x%x, the third boot line gives 0x33 (0x11 is the stale "
+                             "first line)",
+                             code));
+  }
+  return format("first refill at %llu returned at %llu, first reset %llu to %llu, second reset until %llu, held "
+                "between them %s, second line %s, third refill at %llu, %u stale responses after the second reset, "
+                "delay %u",
+                static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(stale_done),
+                static_cast<unsigned long long>(first_reset), static_cast<unsigned long long>(first_release),
+                static_cast<unsigned long long>(released),
+                held_between ? "yes" : "no", second_fetched ? "fetched" : "never fetched",
+                static_cast<unsigned long long>(third_refill), stale, slow);
+}
+
+// Same-address ordering between clusters
+
+constexpr unsigned kOrderRounds = 32;
+constexpr uint32_t kOrderPairBytes = 64;
+constexpr uint32_t kOrderFlagOffset = 0x0400;
+
+uint32_t order_value(unsigned pair, unsigned round) { return pair << 24 | round << 8 | 0x5A; }
+
+std::string test_mesh_order(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_order"));
+  const Program &program = mesh.run.program;
+  const unsigned pairs = kBuild.clusters;
+  const uint32_t fenced = program.symbol("order_fenced");
+  const uint32_t racing = program.symbol("order_racing");
+
+  // Flags and the racing words take the RTL's value in the reference
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    if (!sim.reference.add_race_range(kTcdmBase + c * kTcdmStride + kOrderFlagOffset, 32)) {
+      throw TestFailure("the reference model has no race ranges (fm_model_add_race_range)");
+    }
+  }
+  sim.reference.add_race_range(racing, pairs * kOrderPairBytes);
+
+  // Long write and read latency on the two words, so that the racing load
+  // reaches the AXI bridge while the store is still outstanding
+  const unsigned latency_min = sim.env.random.range(60, 300);
+  const unsigned latency_max = sim.env.random.range(latency_min, 600);
+  sim.dram.add_delay_range(fenced, pairs * kOrderPairBytes, latency_min, latency_max);
+  sim.dram.add_delay_range(racing, pairs * kOrderPairBytes, latency_min, latency_max);
+
+  std::vector<uint32_t> delays(pairs * kOrderRounds);
+  for (uint32_t &delay : delays) delay = sim.env.random.range(0, 400) << 16 | sim.env.random.range(0, 400);
+  mesh.run.preload(program.symbol("order_delays"), delays.data(), 4 * delays.size());
+  std::vector<uint32_t> initial(pairs * kOrderPairBytes / 4, 0);
+  for (unsigned pair = 0; pair < pairs; ++pair) initial[pair * kOrderPairBytes / 4] = 0xFFFF0000u | pair;
+  mesh.run.preload(racing, initial.data(), 4 * initial.size());
+
+  mesh.boot();
+  const uint32_t code = mesh.finish(1400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("order_result", "order_result_end");
+
+  // Loads after the fenced flag see the round's value. The racing loads see
+  // the old or the new value, and never the old one after the new one.
+  const uint32_t log = program.symbol("order_log");
+  unsigned new_before_flag = 0;
+  unsigned new_after_flag = 0;
+  unsigned shared_new_after_flag = 0;
+  for (unsigned pair = 0; pair < pairs; ++pair) {
+    for (unsigned round = 0; round < kOrderRounds; ++round) {
+      const uint32_t entry = log + 32 * (pair * kOrderRounds + round);
+      const uint32_t now = order_value(pair, round);
+      const uint32_t before = round ? order_value(pair, round - 1) : 0xFFFF0000u | pair;
+      const uint32_t early = sim.dram.read32(entry);
+      const uint32_t late = sim.dram.read32(entry + 4);
+      const uint32_t stored = sim.dram.read32(entry + 8);
+      const uint32_t racing_late = sim.dram.read32(entry + 12);
+      const uint32_t shared_early = sim.dram.read32(entry + 16);
+      const uint32_t shared_late = sim.dram.read32(entry + 20);
+      const std::string where = format("pair %u round %u", pair, round);
+      if (stored != now) {
+        throw TestFailure(format("%s: load after the fenced flag gave 0x%08x, the store before the fence wrote 0x%08x",
+                                 where.c_str(), stored, now));
+      }
+      if (racing_late != now) {
+        throw TestFailure(format("%s: racing word after the fenced flag is 0x%08x, expected 0x%08x", where.c_str(),
+                                 racing_late, now));
+      }
+      if (shared_late != now) {
+        throw TestFailure(format("%s: shared-memory word after the fenced flag is 0x%08x, expected 0x%08x",
+                                 where.c_str(), shared_late, now));
+      }
+      for (uint32_t seen : {early, late}) {
+        if (seen != now && seen != before) {
+          throw TestFailure(format("%s: racing load gave 0x%08x, neither the old 0x%08x nor the new 0x%08x",
+                                   where.c_str(), seen, before, now));
+        }
+      }
+      const uint32_t shared_before = round ? before : 0;
+      if (shared_early != now && shared_early != shared_before) {
+        throw TestFailure(format("%s: shared-memory load after the first flag gave 0x%08x, neither the old 0x%08x nor "
+                                 "the new 0x%08x",
+                                 where.c_str(), shared_early, shared_before, now));
+      }
+      shared_new_after_flag += shared_early == now;
+      if (early == now && late != now) {
+        throw TestFailure(format("%s: the reader saw the new value 0x%08x and then the old 0x%08x", where.c_str(), now,
+                                 late));
+      }
+      new_before_flag += early == now;
+      new_after_flag += late == now;
+    }
+  }
+
+  // Reads of the racing words that the bridge let through within a few
+  // cycles of a write response to the same word: these waited for it
+  unsigned held = 0;
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+    if (read.address < racing || read.address >= racing + pairs * kOrderPairBytes) continue;
+    for (const AxiDram::WriteRecord &write : sim.dram.writes_since_reset()) {
+      if (write.address == read.address && write.done && write.done <= read.cycle && read.cycle <= write.done + 8) {
+        ++held;
+        break;
+      }
+    }
+  }
+  sim.dram.cover["order_read_after_write_response"] += held;
+  sim.dram.cover["order_new_before_flag"] += new_before_flag;
+  sim.dram.cover["order_new_after_unfenced_flag"] += new_after_flag;
+  sim.dram.cover["order_shared_new_after_unfenced_flag"] += shared_new_after_flag;
+  return format("cycles=%llu rounds=%u new value before the flag %u, after the unfenced flag %u (shared memory %u), "
+                "racing reads accepted within 8 cycles of the write response %u, word latency %u-%u axi: %s "
+                "compare=%s",
+                static_cast<unsigned long long>(cycles), pairs * kOrderRounds, new_before_flag, new_after_flag,
+                shared_new_after_flag, held,
+                latency_min, latency_max, sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+// The response network drains while the request network is blocked. DMA
+// reads from every cluster wait behind a closed AXI read channel while every
+// core reads cluster 0's shared memory. The reads must all finish before we
+// open the channel again, which we do only once every cluster has reached the
+// next barrier, and not before kDrainMinStall cycles.
+constexpr uint64_t kDrainMinStall = 4000;
+constexpr uint64_t kDrainMaxStall = 40000;
+constexpr unsigned kDrainTableWords = 64;
+constexpr unsigned kDrainRounds = 4;
+constexpr uint32_t kDrainDmaBytes = 2048;
+
+uint32_t drain_fold(uint32_t sum, uint32_t word) { return rotate_left(sum, 3) + word; }
+
+std::string test_mesh_drain(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_drain"));
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("drain_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("drain_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+
+  uint64_t waited = 0;
+  while (mesh.host_barriers < 2) {
+    if (++waited > 1000000) throw TestFailure("the second host barrier did not come within 1,000,000 cycles");
+    mesh.step();
+  }
+
+  // Closed until every cluster is back at the barrier
+  const uint64_t closed = sim.env.cycle;
+  const uint64_t accepted = sim.dram.reads_accepted();
+  const uint64_t stalled_before = sim.dram.cover["ar_stalled"];
+  const double ar_stall = sim.dram.settings.ar_stall;
+  sim.dram.settings.ar_stall = 1.0;
+  uint64_t arrived = 0;
+  while (sim.env.cycle - closed < kDrainMinStall || !arrived) {
+    bool raised = true;
+    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
+    if (raised && !arrived) arrived = sim.env.cycle;
+    if (sim.env.cycle - closed >= kDrainMaxStall) {
+      unsigned lines = 0;
+      for (unsigned c = 0; c < kBuild.clusters; ++c) lines += sim.irq.level(c);
+      throw TestFailure(format("only %u of %u clusters finished their reads of cluster 0 in %llu cycles with ARREADY "
+                               "low",
+                               lines, kBuild.clusters, static_cast<unsigned long long>(kDrainMaxStall)));
+    }
+    sim.step();
+  }
+  const uint64_t stalled = sim.dram.cover["ar_stalled"] - stalled_before;
+  const uint64_t window = sim.env.cycle - closed;
+  sim.dram.settings.ar_stall = ar_stall;
+  if (sim.dram.reads_accepted() != accepted) throw TestFailure("an AXI read was accepted with ARREADY held low");
+  if (stalled + 200 < window) {
+    throw TestFailure(format("ARVALID was high in only %llu of the %llu cycles with ARREADY low, so no DMA read "
+                             "waited in the request network",
+                             static_cast<unsigned long long>(stalled), static_cast<unsigned long long>(window)));
+  }
+  sim.dram.cover["drain_reads_done_with_ar_closed"] += 1;
+
+  const uint32_t code = mesh.finish(1000000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("drain_result", "drain_result_end");
+
+  std::vector<uint32_t> expected(20, 0);
+  for (unsigned hart = 0; hart < kBuild.harts(); ++hart) {
+    uint32_t sum = 0;
+    for (unsigned i = 0; i < kDrainRounds * kDrainTableWords; ++i) {
+      const uint32_t index = (hart + i) % kDrainTableWords;
+      sum = drain_fold(sum, (index * 0x9E3779B1u) ^ 0x00C0FFEEu);
+    }
+    expected[hart] = sum;
+  }
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    uint32_t sum = 0;
+    for (uint32_t i = 0; i < kDrainDmaBytes; i += 4) {
+      const uint32_t at = c * kDrainDmaBytes + i;
+      sum = drain_fold(sum, data[at] | data[at + 1] << 8 | data[at + 2] << 16 | static_cast<uint32_t>(data[at + 3]) << 24);
+    }
+    expected[16 + c] = sum;
+  }
+  expect_words(sim, program.symbol("drain_sums"), expected, "sum");
+  return format("ARREADY low from cycle %llu for %llu cycles, ARVALID waiting in %llu, every cluster done after %llu, "
+                "cycles=%llu axi: %s compare=%s",
+                static_cast<unsigned long long>(closed), static_cast<unsigned long long>(window),
+                static_cast<unsigned long long>(stalled), static_cast<unsigned long long>(arrived - closed),
+                static_cast<unsigned long long>(cycles), sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+// DMA chains on every core of every cluster at once
+
+constexpr uint32_t kChainInput = 1024;
+constexpr uint32_t kChainTcdmOffset = 0x4000;
+constexpr uint32_t kChainL2 = kL2Base + 0x8000;
+constexpr uint32_t kChainHartL2 = 2048;
+constexpr uint32_t kChainOutput = 3072;
+
+struct ChainDescriptor {
+  uint32_t source;
+  uint32_t destination;
+  uint32_t length;
+  uint32_t count1;
+  int32_t source_stride1;
+  int32_t destination_stride1;
+  uint32_t count2;
+  int32_t source_stride2;
+  int32_t destination_stride2;
+};
+
+// Byte copy of one descriptor as the specification gives it, row (i, j) with
+// i the outer index. A byte that nothing wrote before is a harness error.
+void chain_copy(std::map<uint32_t, uint8_t> &memory, const ChainDescriptor &d) {
+  for (uint32_t i = 0; i < d.count2; ++i) {
+    for (uint32_t j = 0; j < d.count1; ++j) {
+      const uint32_t from = d.source + i * d.source_stride2 + j * d.source_stride1;
+      const uint32_t to = d.destination + i * d.destination_stride2 + j * d.destination_stride1;
+      for (uint32_t byte = 0; byte < d.length; ++byte) {
+        const auto found = memory.find(from + byte);
+        if (found == memory.end()) throw TestFailure(format("harness: DMA source byte 0x%08x unknown", from + byte));
+        memory[to + byte] = found->second;
+      }
+    }
+  }
+}
+
+std::string test_mesh_dma(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_dma"));
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("dma_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+  const uint32_t code = mesh.finish(1400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("dma_result", "dma_result_end");
+
+  // The same chains on a byte map
+  std::map<uint32_t, uint8_t> memory;
+  for (uint32_t i = 0; i < data.size(); ++i) memory[input + i] = data[i];
+  const uint32_t output = program.symbol("dma_output");
+  auto block = [](unsigned hart) {
+    return kTcdmBase + hart / kBuild.cores * kTcdmStride + kChainTcdmOffset + hart % kBuild.cores * kChainInput;
+  };
+  for (unsigned hart = 0; hart < kBuild.harts(); ++hart) {
+    chain_copy(memory, {input + hart * kChainInput, block(hart), kChainInput, 1, 0, 0, 1, 0, 0});
+  }
+  for (unsigned hart = 0; hart < kBuild.harts(); ++hart) {
+    const uint32_t tcdm = block(hart);
+    const uint32_t l2 = kChainL2 + hart * kChainHartL2;
+    const uint32_t out = output + hart * kChainOutput;
+    const unsigned next = (hart / kBuild.cores + 1) % kBuild.clusters * kBuild.cores + hart % kBuild.cores;
+    chain_copy(memory, {tcdm, l2, 32, 16, 64, 32, 1, 0, 0});
+    chain_copy(memory, {l2, out + 15 * 96, 16, 2, 16, 48, 16, 32, -96});
+    chain_copy(memory, {tcdm + 4, l2 + 512, 12, 4, 128, 12, 8, 76, 48});
+    chain_copy(memory, {l2 + 512, out + 1536 + 7 * 64, 48, 8, 48, -64, 1, 0, 0});
+    chain_copy(memory, {block(next), l2 + 1024, 64, 8, 128, 64, 1, 0, 0});
+    chain_copy(memory, {l2 + 1024, out + 2048, 512, 1, 0, 0, 1, 0, 0});
+  }
+  unsigned checked = 0;
+  for (unsigned hart = 0; hart < kBuild.harts(); ++hart) {
+    for (uint32_t offset = 0; offset < kChainOutput; ++offset) {
+      const uint32_t address = output + hart * kChainOutput + offset;
+      const auto found = memory.find(address);
+      const uint8_t expected = found == memory.end() ? 0 : found->second;
+      uint8_t got = 0;
+      sim.dram.read(address, &got, 1);
+      if (got != expected) {
+        throw TestFailure(format("hart %u output byte %u at 0x%08x is 0x%02x, expected 0x%02x", hart, offset, address,
+                                 got, expected));
+      }
+      checked += found != memory.end();
+    }
+  }
+  return format("cycles=%llu bytes checked=%u axi: %s compare=%s", static_cast<unsigned long long>(cycles), checked,
+                sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
 const RegisterTests registered({
     {"mesh_traffic", false, test_mesh_traffic},
     {"dma_queue", false, test_dma_queue},
@@ -857,6 +1265,10 @@ const RegisterTests registered({
     {"reset_ndmreset_traffic", false, test_reset_ndmreset_traffic},
     {"reset_block_traffic", false, test_reset_block_traffic},
     {"reset_qchannel_traffic", false, test_reset_qchannel_traffic},
+    {"reset_epoch", false, test_reset_epoch},
+    {"mesh_order", false, test_mesh_order},
+    {"mesh_drain", false, test_mesh_drain},
+    {"mesh_dma", false, test_mesh_dma},
 });
 
 }  // namespace
