@@ -217,9 +217,9 @@ list in the README repeats every row that is not yet covered.
        latency is out (small build, seed 1: refill at cycle 42, resets
        from 148 to 211, response at 2554). The cluster stayed in reset
        until the stale response arrived and then ran the new boot line.
-       The RTL also holds the cluster after the first reset until that
-       refill is back, as the reset section of the interface
-       specification asks, so no request is made between the two resets.
+       The cluster is also held after the first reset until that refill
+       is back, as the reset section of the interface specification asks,
+       so no request is made between the two resets.
    * - R-4
      - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
        was written: the restart uses element 5's data as its index.

@@ -443,8 +443,10 @@ prints one result line, for example
        cycles. The reads must all finish with the channel closed (the test
        fails after 40,000 cycles), ``ARVALID`` must be waiting in all but
        200 cycles of that window, and the sums and the DMA data must match
-       the harness and the reference. A first pass with the channel open
-       puts the code into the instruction cache.
+       the harness and the reference. The DMA reads wait on VC 0 of the
+       request network and the word reads use VC 1, so the word reads need
+       not wait for the channel. A first pass with the channel open puts
+       the code into the instruction cache.
      -
    * - ``reset_epoch``
      - both
@@ -454,8 +456,9 @@ prints one result line, for example
        ``BOOT_ADDR`` set to the second and then the third line. A system
        bus read into the cluster during the second pulse must fail. The
        first refill must return after the second reset has ended, the
-       harts must read as unavailable until then, no refill of the third
-       line may start before it, and the core must run the third line.
+       harts must read as unavailable after each pulse until then, no
+       refill of the third line may start before it, and the core must run
+       the third line.
      - DR-7, R-3
 
 The mesh programs synchronize their clusters through the host, because

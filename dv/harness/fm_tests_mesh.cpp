@@ -892,7 +892,9 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
   sim.apb_write(kApbBootAddr, entries[1]);
   ndmreset(sim, false);
   const uint64_t first_release = sim.env.cycle;
-  const bool held_between = (sim.apb_read(kDmStatus) & kAllUnavailable) != 0;
+  if (!(sim.apb_read(kDmStatus) & kAllUnavailable)) {
+    throw TestFailure("the harts read as available right after the first ndmreset with a refill from before it out");
+  }
   sim.run(sim.env.random.range(0, 60));
   ndmreset(sim, true);
   sim.apb_write(kApbBootAddr, entries[2]);
@@ -939,13 +941,11 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
                              "first line)",
                              code));
   }
-  return format("first refill at %llu returned at %llu, first reset %llu to %llu, second reset until %llu, held "
-                "between them %s, second line %s, third refill at %llu, %u stale responses after the second reset, "
-                "delay %u",
+  return format("first refill at %llu returned at %llu, first reset %llu to %llu, second reset until %llu, second "
+                "line %s, third refill at %llu, %u stale responses after the second reset, delay %u",
                 static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(stale_done),
                 static_cast<unsigned long long>(first_reset), static_cast<unsigned long long>(first_release),
-                static_cast<unsigned long long>(released),
-                held_between ? "yes" : "no", second_fetched ? "fetched" : "never fetched",
+                static_cast<unsigned long long>(released), second_fetched ? "fetched" : "never fetched",
                 static_cast<unsigned long long>(third_refill), stale, slow);
 }
 
@@ -993,11 +993,27 @@ std::string test_mesh_order(Sim &sim, const Options &options) {
   const uint32_t code = mesh.finish(1400000);
   if (code != 0) throw TestFailure(format("the program ended with code %u", code));
   const uint64_t cycles = sim.env.cycle;
-  mesh.compare("order_result", "order_result_end");
+
+  // In lockstep the reference took the racing values from the RTL. Running
+  // on its own it saw its own race, so only the guaranteed loads compare.
+  const uint32_t log = program.symbol("order_log");
+  if (Reference::trace_available()) {
+    mesh.compare("order_result", "order_result_end");
+  } else {
+    for (uint32_t entry = log; entry < program.symbol("order_result_end"); entry += 32) {
+      for (uint32_t offset : {8u, 12u, 20u}) {
+        uint32_t model = 0;
+        sim.reference.read(entry + offset, &model, 4);
+        if (sim.dram.read32(entry + offset) != model) {
+          throw TestFailure(format("log word at 0x%08x is 0x%08x, reference 0x%08x", entry + offset,
+                                   sim.dram.read32(entry + offset), model));
+        }
+      }
+    }
+  }
 
   // Loads after the fenced flag see the round's value. The racing loads see
   // the old or the new value, and never the old one after the new one.
-  const uint32_t log = program.symbol("order_log");
   unsigned new_before_flag = 0;
   unsigned new_after_flag = 0;
   unsigned shared_new_after_flag = 0;
