@@ -212,11 +212,12 @@ list in the README repeats every row that is not yet covered.
      - the model passes and finds the counterexample without the hold
        (``make model``, ``make model-counterexample``), and
        ``make test-memtile`` holds the reset until stale responses are
-       absorbed. Top ``reset_epoch`` passes on both builds. It pulses
-       ``ndmreset`` twice while a refill with 2000 to 3000 cycles of
-       latency is out (small build, seed 1: refill at cycle 42, resets
+       absorbed. Top ``reset_epoch`` and ``reset_epoch_load`` pass on both
+       builds. They pulse ``ndmreset`` twice while a refill or a core load
+       with 2000 to 3000 cycles of latency is out (small build, seed 1: refill at cycle 42, resets
        from 148 to 211, response at 2554). The cluster stayed in reset
-       until the stale response arrived and then ran the new boot line.
+       until the stale response arrived and then ran the new boot line,
+       whose own read returned the new value.
        The cluster is also held after the first reset until that refill
        is back, as the reset section of the interface specification asks,
        so no request is made between the two resets.

@@ -460,6 +460,12 @@ prints one result line, for example
        refill of the third line may start before it, and the core must run
        the third line.
      - DR-7, R-3
+   * - ``reset_epoch_load``
+     - both
+     - As ``reset_epoch``, with a fast boot line whose load of its exit code
+       from DRAM is the slow read. The stale read is a core load, and the
+       third line's load must return its own word.
+     - DR-7, R-3
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
@@ -472,10 +478,12 @@ beforehand, and the harness rings its doorbells whenever all of its harts
 wait. ``mesh_traffic``, ``mesh_fetch``, ``mesh_vector``, ``mesh_order``,
 ``mesh_dma`` and ``mesh_drain`` can run in lockstep. ``mesh_order`` spins on
 flags that another cluster sets, so it declares the flags and its racing
-word as race ranges of the reference, whose scalar loads take the RTL's
-value. The harness checks those values itself. The reset
-tests and ``mesh_bank`` compare end state only, and ``dma_queue`` and
-``reset_qchannel_traffic`` check themselves.
+words as race ranges of the reference, whose scalar loads take the RTL's
+value. The harness checks those values itself, and without the trace only
+the loads after the second flag are compared with the reference. The reset
+tests and ``mesh_bank`` compare end state only, and ``dma_queue``,
+``reset_qchannel_traffic``, ``reset_epoch`` and ``reset_epoch_load`` check
+themselves.
 
 Softmax cycles are measured by the program. It reads ``mcycle`` right
 before the first ``vle16`` and right after the ``fence`` that follows the
@@ -630,8 +638,8 @@ per test and point. The goal is at least one hit per point over
      - Runs of ``mesh_drain`` in which every remote read finished with
        ``ARREADY`` low
    * - ``epoch_stale_after_second_reset``
-     - Refills from before two quick resets that returned after the second
-       one ended
+     - Refills and loads from before two quick resets that returned after
+       the second one ended
 
 Running
 -------

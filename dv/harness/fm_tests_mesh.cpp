@@ -847,15 +847,16 @@ std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(sim.env.cycle));
 }
 
-// Two quick ndmresets with the refill of the first boot line still out. The
-// first and third boot lines answer only after a long delay, so that refill
-// is still outstanding when the second reset ends, and the epoch bit has
-// flipped back to its value. The cluster must stay in reset until that
-// response has been absorbed, or the stale line would be installed for the
-// third line's refill and the core would exit with the first line's code.
+// Two quick ndmresets with a read from before the first one still out: the
+// refill of the first boot line, or a load that the first line makes. That
+// read and the third boot line's refill or load answer only after a long
+// delay, so the first is still outstanding when the second reset ends and
+// the epoch bit has flipped back to its value. The cluster must stay in reset
+// until that response has been absorbed, or it would be taken for the third
+// line's read and the core would exit with 0x11 instead of 0x33.
 constexpr uint32_t kEpochSlowBytes = 256;
 
-std::string test_reset_epoch(Sim &sim, const Options &options) {
+std::string run_reset_epoch(Sim &sim, const Options &options, bool load) {
   sim.dram.settings = AxiSettings{};
   sim.dram.settings.latency_min = sim.env.random.range(4, 40);
   sim.dram.settings.latency_max = sim.env.random.range(sim.dram.settings.latency_min, 120);
@@ -863,14 +864,18 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
   sim.budget = 100000;
   sim.reset();
   ProgramRun run(sim, program_path(options, "top/mesh_epoch"), false);
-  const uint32_t entries[3] = {run.program.symbol("epoch_entry_1"), run.program.symbol("epoch_entry_2"),
-                               run.program.symbol("epoch_entry_3")};
-  sim.dram.add_delay_range(entries[0], kEpochSlowBytes, slow, slow);
-  sim.dram.add_delay_range(entries[2], kEpochSlowBytes, slow, slow);
+  const char *kind = load ? "load" : "refill";
+  const uint32_t entries[3] = {run.program.symbol(load ? "epoch_load_1" : "epoch_entry_1"),
+                               run.program.symbol("epoch_entry_2"),
+                               run.program.symbol(load ? "epoch_load_3" : "epoch_entry_3")};
+  const uint32_t targets[2] = {load ? run.program.symbol("epoch_word_1") : entries[0],
+                               load ? run.program.symbol("epoch_word_3") : entries[2]};
+  sim.dram.add_delay_range(targets[0], kEpochSlowBytes, slow, slow);
+  sim.dram.add_delay_range(targets[1], kEpochSlowBytes, slow, slow);
 
-  auto line_read = [&](uint32_t entry, uint64_t after) -> const AxiDram::ReadRecord * {
+  auto read_of = [&](uint32_t address, uint64_t after) -> const AxiDram::ReadRecord * {
     for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
-      if (read.cycle >= after && fetches_line(read, entry)) return &read;
+      if (read.cycle >= after && fetches_line(read, address)) return &read;
     }
     return nullptr;
   };
@@ -881,8 +886,8 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
   sim.apb_write(kApbBootAddr, entries[0]);
   sim.apb_write(kApbFetchEn, 1);
   ndmreset(sim, false);
-  sim.wait([&] { return line_read(entries[0], 0) != nullptr; }, 4000, "the refill of the first boot line");
-  const size_t first_index = line_read(entries[0], 0) - sim.dram.reads_since_reset().data();
+  sim.wait([&] { return read_of(targets[0], 0) != nullptr; }, 4000, format("the first line's %s", kind));
+  const size_t first_index = read_of(targets[0], 0) - sim.dram.reads_since_reset().data();
   sim.run(sim.env.random.range(0, 200));
 
   // Two resets back to back, the second one with a system bus read into the
@@ -893,7 +898,8 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
   ndmreset(sim, false);
   const uint64_t first_release = sim.env.cycle;
   if (!(sim.apb_read(kDmStatus) & kAllUnavailable)) {
-    throw TestFailure("the harts read as available right after the first ndmreset with a refill from before it out");
+    throw TestFailure(format("the harts read as available right after the first ndmreset with a %s from before it out",
+                             kind));
   }
   sim.run(sim.env.random.range(0, 60));
   ndmreset(sim, true);
@@ -907,47 +913,64 @@ std::string test_reset_epoch(Sim &sim, const Options &options) {
   const uint64_t released = sim.env.cycle;
   const AxiDram::ReadRecord first = sim.dram.reads_since_reset()[first_index];
   if (first.done != 0) {
-    throw TestFailure(format("the first refill (cycle %llu) returned at cycle %llu, before the second reset ended at "
+    throw TestFailure(format("the first %s (cycle %llu) returned at cycle %llu, before the second reset ended at "
                              "%llu, so nothing could alias",
-                             static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(first.done),
-                             static_cast<unsigned long long>(released)));
+                             kind, static_cast<unsigned long long>(first.cycle),
+                             static_cast<unsigned long long>(first.done), static_cast<unsigned long long>(released)));
   }
 
-  // The cluster must stay in reset while the stale refill is out
+  // The cluster must stay in reset while the stale read is out
   const bool held = (sim.apb_read(kDmStatus) & kAllUnavailable) != 0;
   sim.wait([&] { return sim.dram.reads_since_reset()[first_index].done != 0; }, slow + 1000,
-           "the response of the first refill");
+           format("the response of the first %s", kind));
   const uint64_t stale_done = sim.dram.reads_since_reset()[first_index].done;
   unsigned stale = 0;
   for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
     stale += read.cycle < released && read.done > released;
   }
   sim.dram.cover["epoch_stale_after_second_reset"] += stale;
-  const AxiDram::ReadRecord *early = line_read(entries[2], released);
+  const AxiDram::ReadRecord *early = read_of(targets[1], released);
   if (early && early->cycle < stale_done) {
-    throw TestFailure(format("the refill of the third boot line started at cycle %llu, while the refill from before "
-                             "the first reset was still out (returned at %llu)",
-                             static_cast<unsigned long long>(early->cycle),
+    throw TestFailure(format("the third line's %s started at cycle %llu, while the %s from before the first reset was "
+                             "still out (returned at %llu)",
+                             kind, static_cast<unsigned long long>(early->cycle), kind,
                              static_cast<unsigned long long>(stale_done)));
   }
-  if (!held) throw TestFailure("the harts read as available right after the second ndmreset with a refill out");
+  if (!held) throw TestFailure(format("the harts read as available right after the second ndmreset with a %s out", kind));
 
-  sim.wait([&] { return line_read(entries[2], released) != nullptr; }, 4000, "the refill of the third boot line");
-  const uint64_t third_refill = line_read(entries[2], released)->cycle;
-  const bool second_fetched = line_read(entries[1], first_reset) != nullptr;
+  const uint64_t waited = sim.env.cycle;
+  while (!read_of(targets[1], released)) {
+    if (sim.env.cycle - waited >= 4000) {
+      std::string seen;
+      for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+        if (read.cycle < first.cycle) continue;
+        seen += format(" 0x%08x/%u@%llu-%llu", read.address, read.beats, static_cast<unsigned long long>(read.cycle),
+                       static_cast<unsigned long long>(read.done));
+      }
+      throw TestFailure(format("no %s of 0x%08x within 4000 cycles of the stale response at %llu; AXI reads:%s", kind,
+                               targets[1], static_cast<unsigned long long>(stale_done), seen.c_str()));
+    }
+    sim.step();
+  }
+  const uint64_t third = read_of(targets[1], released)->cycle;
+  const bool second_fetched = read_of(entries[1], first_reset) != nullptr;
   const uint32_t code = run.finish(slow + 20000);
   if (code != 0x33) {
     throw TestFailure(format("the program ended with code 0x%x, the third boot line gives 0x33 (0x11 is the stale "
-                             "first line)",
-                             code));
+                             "first %s)",
+                             code, kind));
   }
-  return format("first refill at %llu returned at %llu, first reset %llu to %llu, second reset until %llu, second "
-                "line %s, third refill at %llu, %u stale responses after the second reset, delay %u",
-                static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(stale_done),
+  return format("first %s at %llu returned at %llu, first reset %llu to %llu, second reset until %llu, second "
+                "line %s, third %s at %llu, %u stale responses after the second reset, delay %u",
+                kind, static_cast<unsigned long long>(first.cycle), static_cast<unsigned long long>(stale_done),
                 static_cast<unsigned long long>(first_reset), static_cast<unsigned long long>(first_release),
-                static_cast<unsigned long long>(released), second_fetched ? "fetched" : "never fetched",
-                static_cast<unsigned long long>(third_refill), stale, slow);
+                static_cast<unsigned long long>(released), second_fetched ? "fetched" : "never fetched", kind,
+                static_cast<unsigned long long>(third), stale, slow);
 }
+
+std::string test_reset_epoch(Sim &sim, const Options &options) { return run_reset_epoch(sim, options, false); }
+
+std::string test_reset_epoch_load(Sim &sim, const Options &options) { return run_reset_epoch(sim, options, true); }
 
 // Same-address ordering between clusters
 
@@ -1282,6 +1305,7 @@ const RegisterTests registered({
     {"reset_block_traffic", false, test_reset_block_traffic},
     {"reset_qchannel_traffic", false, test_reset_qchannel_traffic},
     {"reset_epoch", false, test_reset_epoch},
+    {"reset_epoch_load", false, test_reset_epoch_load},
     {"mesh_order", false, test_mesh_order},
     {"mesh_drain", false, test_mesh_drain},
     {"mesh_dma", false, test_mesh_dma},
