@@ -448,6 +448,14 @@ prints one result line, for example
        not wait for the channel. A first pass with the channel open puts
        the code into the instruction cache.
      -
+   * - ``mesh_drain_loads``
+     - both
+     - As ``mesh_drain``, with every core of cluster 0 also waiting on a
+       DRAM load. Cluster 0 must not reach the barrier while the channel
+       is closed, and every other cluster must finish its reads of cluster
+       0, so cluster 0's network interface serves them with its own word
+       requests stuck.
+     -
    * - ``reset_epoch``
      - both
      - The first and third boot lines answer after 2000 to 3000 cycles.
@@ -476,14 +484,14 @@ the interrupt status and rings every doorbell. In lockstep the reference
 sees the same register writes. Without the trace it runs the program
 beforehand, and the harness rings its doorbells whenever all of its harts
 wait. ``mesh_traffic``, ``mesh_fetch``, ``mesh_vector``, ``mesh_order``,
-``mesh_dma`` and ``mesh_drain`` can run in lockstep. ``mesh_order`` spins on
-flags that another cluster sets, so it declares the flags and its racing
-words as race ranges of the reference, whose scalar loads take the RTL's
-value. The harness checks those values itself, and without the trace only
-the loads after the second flag are compared with the reference. The reset
-tests and ``mesh_bank`` compare end state only, and ``dma_queue``,
-``reset_qchannel_traffic``, ``reset_epoch`` and ``reset_epoch_load`` check
-themselves.
+``mesh_dma``, ``mesh_drain`` and ``mesh_drain_loads`` can run in lockstep.
+``mesh_order`` spins on flags that another cluster sets, so it declares the
+flags and its racing words as race ranges of the reference, whose scalar
+loads take the RTL's value. The harness checks those values itself, and
+without the trace only the loads after the second flag are compared with
+the reference. The reset tests and ``mesh_bank`` compare end state only,
+and ``dma_queue``, ``reset_qchannel_traffic``, ``reset_epoch`` and
+``reset_epoch_load`` check themselves.
 
 Softmax cycles are measured by the program. It reads ``mcycle`` right
 before the first ``vle16`` and right after the ``fence`` that follows the
@@ -635,8 +643,8 @@ per test and point. The goal is at least one hit per point over
        first flag and after it, in DRAM and in shared memory (recorded
        only, both orders are legal)
    * - ``drain_reads_done_with_ar_closed``
-     - Runs of ``mesh_drain`` in which every remote read finished with
-       ``ARREADY`` low
+     - Runs of ``mesh_drain`` and ``mesh_drain_loads`` in which every
+       remote read finished with ``ARREADY`` low
    * - ``epoch_stale_after_second_reset``
      - Refills and loads from before two quick resets that returned after
        the second one ended

@@ -1114,7 +1114,10 @@ std::string test_mesh_order(Sim &sim, const Options &options) {
 // reads from every cluster wait behind a closed AXI read channel while every
 // core reads cluster 0's shared memory. The reads must all finish before we
 // open the channel again, which we do only once every cluster has reached the
-// next barrier, and not before kDrainMinStall cycles.
+// next barrier, and not before kDrainMinStall cycles. With loads set, the
+// cores of cluster 0 wait on a DRAM load each, so cluster 0 stays away from
+// the barrier and its network interface serves the reads with its own word
+// requests stuck.
 constexpr uint64_t kDrainMinStall = 4000;
 constexpr uint64_t kDrainMaxStall = 40000;
 constexpr unsigned kDrainTableWords = 64;
@@ -1123,7 +1126,7 @@ constexpr uint32_t kDrainDmaBytes = 2048;
 
 uint32_t drain_fold(uint32_t sum, uint32_t word) { return rotate_left(sum, 3) + word; }
 
-std::string test_mesh_drain(Sim &sim, const Options &options) {
+std::string run_mesh_drain(Sim &sim, const Options &options, bool loads) {
   sim.dram.settings.randomize(sim.env.random);
   sim.budget = 1500000;
   sim.reset();
@@ -1132,15 +1135,18 @@ std::string test_mesh_drain(Sim &sim, const Options &options) {
   const uint32_t input = program.symbol("drain_input");
   const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("drain_input_end") - input);
   mesh.run.preload(input, data.data(), data.size());
+  const uint32_t mode = loads ? 1 : 0;
+  mesh.run.preload(program.symbol("drain_mode"), &mode, 4);
   mesh.boot();
+  const unsigned first_waiting = loads ? 1 : 0;
 
   uint64_t waited = 0;
-  while (mesh.host_barriers < 2) {
-    if (++waited > 1000000) throw TestFailure("the second host barrier did not come within 1,000,000 cycles");
+  while (mesh.host_barriers < 4) {
+    if (++waited > 1000000) throw TestFailure("the fourth host barrier did not come within 1,000,000 cycles");
     mesh.step();
   }
 
-  // Closed until every cluster is back at the barrier
+  // Closed until every cluster that does not wait on DRAM is back at the barrier
   const uint64_t closed = sim.env.cycle;
   const uint64_t accepted = sim.dram.reads_accepted();
   const uint64_t stalled_before = sim.dram.cover["ar_stalled"];
@@ -1149,14 +1155,17 @@ std::string test_mesh_drain(Sim &sim, const Options &options) {
   uint64_t arrived = 0;
   while (sim.env.cycle - closed < kDrainMinStall || !arrived) {
     bool raised = true;
-    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
+    for (unsigned c = first_waiting; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
     if (raised && !arrived) arrived = sim.env.cycle;
     if (sim.env.cycle - closed >= kDrainMaxStall) {
       unsigned lines = 0;
-      for (unsigned c = 0; c < kBuild.clusters; ++c) lines += sim.irq.level(c);
+      for (unsigned c = first_waiting; c < kBuild.clusters; ++c) lines += sim.irq.level(c);
       throw TestFailure(format("only %u of %u clusters finished their reads of cluster 0 in %llu cycles with ARREADY "
                                "low",
-                               lines, kBuild.clusters, static_cast<unsigned long long>(kDrainMaxStall)));
+                               lines, kBuild.clusters - first_waiting, static_cast<unsigned long long>(kDrainMaxStall)));
+    }
+    if (loads && sim.irq.level(0)) {
+      throw TestFailure("cluster 0 reached the barrier with ARREADY low, so its DRAM loads did not wait");
     }
     sim.step();
   }
@@ -1193,13 +1202,24 @@ std::string test_mesh_drain(Sim &sim, const Options &options) {
     }
     expected[16 + c] = sum;
   }
+  if (loads) {
+    for (unsigned hart = 0; hart < kBuild.cores; ++hart) {
+      expected[hart] += data[4 * hart] | data[4 * hart + 1] << 8 | data[4 * hart + 2] << 16 |
+                        static_cast<uint32_t>(data[4 * hart + 3]) << 24;
+    }
+  }
   expect_words(sim, program.symbol("drain_sums"), expected, "sum");
-  return format("ARREADY low from cycle %llu for %llu cycles, ARVALID waiting in %llu, every cluster done after %llu, "
-                "cycles=%llu axi: %s compare=%s",
+  return format("ARREADY low from cycle %llu for %llu cycles, ARVALID waiting in %llu, every cluster%s done after "
+                "%llu, cycles=%llu axi: %s compare=%s",
                 static_cast<unsigned long long>(closed), static_cast<unsigned long long>(window),
-                static_cast<unsigned long long>(stalled), static_cast<unsigned long long>(arrived - closed),
+                static_cast<unsigned long long>(stalled), loads ? " but 0" : "",
+                static_cast<unsigned long long>(arrived - closed),
                 static_cast<unsigned long long>(cycles), sim.dram.settings.describe().c_str(), mesh.mode().c_str());
 }
+
+std::string test_mesh_drain(Sim &sim, const Options &options) { return run_mesh_drain(sim, options, false); }
+
+std::string test_mesh_drain_loads(Sim &sim, const Options &options) { return run_mesh_drain(sim, options, true); }
 
 // DMA chains on every core of every cluster at once
 
@@ -1308,6 +1328,7 @@ const RegisterTests registered({
     {"reset_epoch_load", false, test_reset_epoch_load},
     {"mesh_order", false, test_mesh_order},
     {"mesh_drain", false, test_mesh_drain},
+    {"mesh_drain_loads", false, test_mesh_drain_loads},
     {"mesh_dma", false, test_mesh_dma},
 });
 

@@ -1,5 +1,8 @@
 # Every core reads cluster 0's shared memory while the host holds the AXI read
-# channel and DMA reads from DRAM wait in the request network
+# channel and DMA reads from DRAM wait in the request network. With
+# drain_mode set, the cores of cluster 0 also wait on a DRAM load each, so
+# that its network interface serves the reads with its own word requests
+# stuck.
 #include "fm_test.h"
 
   .equ TABLE_OFFSET, 0x0800
@@ -14,6 +17,8 @@
 main:
   call mesh_identity
   call mesh_barrier_setup
+  la t0, drain_mode
+  lw s9, 0(t0)
 
   # cluster 0 fills the table, word i = i * 0x9e3779b1 ^ 0x00c0ffee
   bnez s3, 2f
@@ -32,20 +37,23 @@ main:
 2:
   call mesh_host_barrier
 
-  # One pass of everything with the read channel open, so that the code is in
-  # the instruction cache when the host closes it
-  call read_table
-  call dma_start
-  call dma_finish
+  # The same pass twice. The first one, with the read channel open, puts the
+  # code into the instruction cache. The host closes the channel after the
+  # fourth host barrier, at the top of the second pass, and opens it again
+  # once every cluster (every cluster but 0 in drain_mode) is back at the
+  # next one.
+  li s7, 2
+1:
   call mesh_host_barrier
-
-  # The host holds ARREADY low from here until every cluster is back at the
-  # next barrier
   call dma_start
+  call dram_load
+  mv s11, a0
   call read_table
-  mv s10, a0
+  add s10, a0, s11
   call mesh_host_barrier
   call dma_finish
+  addi s7, s7, -1
+  bnez s7, 1b
 
   # our sum into the result, and the last core's sum of its DMA block
   la t0, drain_sums
@@ -77,6 +85,19 @@ main:
   bnez s3, mesh_park
   li a0, 0
   j fm_exit
+
+# In drain_mode (s9), a core of cluster 0 loads word s3 of the input.
+# Returns it in a0, or zero. Uses t0 and t1.
+dram_load:
+  li a0, 0
+  bnez s0, 1f
+  beqz s9, 1f
+  la t0, drain_input
+  slli t1, s3, 2
+  add t0, t0, t1
+  lw a0, 0(t0)
+1:
+  ret
 
 # Sums ROUNDS passes over the table, starting at our own hart's word. Returns
 # the sum in a0. Uses t0 to t3.
@@ -179,6 +200,10 @@ dma_finish:
 #include "mesh_common.inc"
 
   .data
+  .align 6
+  .globl drain_mode
+drain_mode:
+  .word 0
   .align 6
   .globl drain_input
 drain_input:
