@@ -936,11 +936,13 @@ std::string run_reset_epoch(Sim &sim, const Options &options, bool load) {
                              kind, static_cast<unsigned long long>(early->cycle), kind,
                              static_cast<unsigned long long>(stale_done)));
   }
-  if (!held) throw TestFailure(format("the harts read as available right after the second ndmreset with a %s out", kind));
+  if (!held) {
+    throw TestFailure(format("the harts read as available right after the second ndmreset with a %s out", kind));
+  }
 
-  const uint64_t waited = sim.env.cycle;
+  const uint64_t looked = sim.env.cycle;
   while (!read_of(targets[1], released)) {
-    if (sim.env.cycle - waited >= 4000) {
+    if (sim.env.cycle - looked >= 4000) {
       std::string seen;
       for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
         if (read.cycle < first.cycle) continue;
@@ -1162,7 +1164,8 @@ std::string run_mesh_drain(Sim &sim, const Options &options, bool loads) {
       for (unsigned c = first_waiting; c < kBuild.clusters; ++c) lines += sim.irq.level(c);
       throw TestFailure(format("only %u of %u clusters finished their reads of cluster 0 in %llu cycles with ARREADY "
                                "low",
-                               lines, kBuild.clusters - first_waiting, static_cast<unsigned long long>(kDrainMaxStall)));
+                               lines, kBuild.clusters - first_waiting,
+                               static_cast<unsigned long long>(kDrainMaxStall)));
     }
     if (loads && sim.irq.level(0)) {
       throw TestFailure("cluster 0 reached the barrier with ARREADY low, so its DRAM loads did not wait");
@@ -1198,7 +1201,9 @@ std::string run_mesh_drain(Sim &sim, const Options &options, bool loads) {
     uint32_t sum = 0;
     for (uint32_t i = 0; i < kDrainDmaBytes; i += 4) {
       const uint32_t at = c * kDrainDmaBytes + i;
-      sum = drain_fold(sum, data[at] | data[at + 1] << 8 | data[at + 2] << 16 | static_cast<uint32_t>(data[at + 3]) << 24);
+      const uint32_t word =
+          data[at] | data[at + 1] << 8 | data[at + 2] << 16 | static_cast<uint32_t>(data[at + 3]) << 24;
+      sum = drain_fold(sum, word);
     }
     expected[16 + c] = sum;
   }
