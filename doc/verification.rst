@@ -434,6 +434,14 @@ prints one result line, for example
        shared memory to L2 and on to DRAM. The output must match the
        reference and a byte copy of the same descriptors in the harness.
      -
+   * - ``reset_ndmreset_dma``
+     - both
+     - ``mesh_dma`` until its first write to the output is on the AXI
+       port, then 0 to 60 cycles on and ``ndmreset`` for 4 to 40 cycles.
+       An APB read follows the release, each cluster gets a system bus
+       write and read as soon as its harts read as available, and the
+       rerun must give the full output, compared in end state.
+     - DR-7
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM

@@ -1262,23 +1262,11 @@ void chain_copy(std::map<uint32_t, uint8_t> &memory, const ChainDescriptor &d) {
   }
 }
 
-std::string test_mesh_dma(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
-  MeshRun mesh(sim, program_path(options, "top/mesh_dma"));
-  const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("dma_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
-  mesh.boot();
-  const uint32_t code = mesh.finish(1400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
-  const uint64_t cycles = sim.env.cycle;
-  mesh.compare("dma_result", "dma_result_end");
-
-  // The same chains on a byte map
+// Output of the chains against the same descriptors on a byte map. Returns
+// the number of output bytes that the chains write.
+unsigned check_dma_chains(Sim &sim, const Program &program, const std::vector<uint8_t> &data) {
   std::map<uint32_t, uint8_t> memory;
+  const uint32_t input = program.symbol("dma_input");
   for (uint32_t i = 0; i < data.size(); ++i) memory[input + i] = data[i];
   const uint32_t output = program.symbol("dma_output");
   auto block = [](unsigned hart) {
@@ -1314,8 +1302,88 @@ std::string test_mesh_dma(Sim &sim, const Options &options) {
       checked += found != memory.end();
     }
   }
+  return checked;
+}
+
+std::string test_mesh_dma(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_dma"));
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("dma_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  mesh.boot();
+  const uint32_t code = mesh.finish(1400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  const uint64_t cycles = sim.env.cycle;
+  mesh.compare("dma_result", "dma_result_end");
+  const unsigned checked = check_dma_chains(sim, program, data);
   return format("cycles=%llu bytes checked=%u axi: %s compare=%s", static_cast<unsigned long long>(cycles), checked,
                 sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
+// ndmreset once the chains write to DRAM, with 2D and 3D bursts through L2 in
+// flight on every cluster, then the whole program again
+std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = 1500000;
+  sim.reset();
+  MeshRun mesh(sim, program_path(options, "top/mesh_dma"), false);
+  const Program &program = mesh.run.program;
+  const uint32_t input = program.symbol("dma_input");
+  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
+  mesh.run.preload(input, data.data(), data.size());
+  sim.apb_write(kDmControl, kDmActive);
+  mesh.boot();
+
+  const uint32_t output = program.symbol("dma_output");
+  const uint32_t output_end = output + kBuild.harts() * kChainOutput;
+  auto output_writes = [&] {
+    unsigned count = 0;
+    for (const AxiDram::WriteRecord &write : sim.dram.writes_since_reset()) {
+      count += write.address >= output && write.address < output_end;
+    }
+    return count;
+  };
+  uint64_t waited = 0;
+  while (output_writes() == 0) {
+    if (++waited > 1000000) throw TestFailure("no DMA write to the output within 1,000,000 cycles");
+    mesh.step();
+  }
+  sim.run(sim.env.random.range(0, 60));
+  const unsigned reads = sim.dram.reads_outstanding();
+  const unsigned writes = sim.dram.writes_outstanding();
+  const unsigned written = output_writes();
+  const uint64_t asserted = sim.env.cycle;
+  ndmreset(sim, true);
+  sim.run(sim.env.random.range(4, 40));
+  mesh.clear_interrupts();
+  const size_t reads_before = sim.dram.reads_since_reset().size();
+  ndmreset(sim, false);
+  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
+  sim.wait(
+      [&] {
+        const auto &log = sim.dram.reads_since_reset();
+        for (size_t i = reads_before; i < log.size(); ++i) {
+          if (fetches_line(log[i], program.image.entry)) return true;
+        }
+        return false;
+      },
+      20000, "the first fetch after ndmreset");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    probe_cluster(sim, c, 0xE0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
+  }
+
+  const uint32_t code = mesh.finish(1400000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.compare("dma_result", "dma_result_end");
+  const unsigned checked = check_dma_chains(sim, program, data);
+  return format("ndmreset at cycle %llu after %u output bursts, with %u reads and %u writes outstanding, cycles=%llu "
+                "bytes checked=%u axi: %s",
+                static_cast<unsigned long long>(asserted), written, reads, writes,
+                static_cast<unsigned long long>(sim.env.cycle), checked, sim.dram.settings.describe().c_str());
 }
 
 const RegisterTests registered({
@@ -1335,6 +1403,7 @@ const RegisterTests registered({
     {"mesh_drain", false, test_mesh_drain},
     {"mesh_drain_loads", false, test_mesh_drain_loads},
     {"mesh_dma", false, test_mesh_dma},
+    {"reset_ndmreset_dma", false, test_reset_ndmreset_dma},
 });
 
 }  // namespace
