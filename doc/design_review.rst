@@ -32,10 +32,11 @@ list in the README repeats every row that is not yet covered.
        top ``mesh_order`` (a store in one cluster and a load of the same
        DRAM word in the next, ordered by a FENCE and an AMO flag)
      - passes (``make test-memtile``, top ``ordering`` and ``mesh_order``
-       on both builds). In ``mesh_order`` the racing read was held in the
-       AXI bridge until the write response in 40 of 64 rounds on the small
-       build (seed 1), and every load after the unfenced flag already saw
-       the new value.
+       on both builds). In ``mesh_order`` on seed 1, 41 racing reads on
+       the small build and 79 on the large one reached the AXI port within
+       8 cycles of the write response to their word, which shows them
+       waiting in the bridge, and every load after the unfenced flag
+       already saw the new value.
    * - DR-2
      - A chained ``vse32`` and a later ``vle32`` of one hart to one word:
        a lane of the load is granted before the lane of the store.
@@ -214,13 +215,13 @@ list in the README repeats every row that is not yet covered.
        ``make test-memtile`` holds the reset until stale responses are
        absorbed. Top ``reset_epoch`` and ``reset_epoch_load`` pass on both
        builds. They pulse ``ndmreset`` twice while a refill or a core load
-       with 2000 to 3000 cycles of latency is out (small build, seed 1: refill at cycle 42, resets
-       from 148 to 211, response at 2554). The cluster stayed in reset
-       until the stale response arrived and then ran the new boot line,
-       whose own read returned the new value.
-       The cluster is also held after the first reset until that refill
-       is back, as the reset section of the interface specification asks,
-       so no request is made between the two resets.
+       with 2000 to 3000 cycles of latency is out. On seed 1 the refill
+       left at cycle 42, the resets ran from 148 to 211 and the response
+       came at 2554, on both builds. The cluster stayed in reset until
+       then and ran the new boot line, whose own read returned the new
+       value. The cluster is also held after the first reset until the
+       refill is back, as the reset section of the interface
+       specification asks, so no request is made between the two resets.
    * - R-4
      - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
        was written: the restart uses element 5's data as its index.
