@@ -28,8 +28,15 @@ list in the README repeats every row that is not yet covered.
        write, and a write that overlaps an outstanding read. The serving
        network interface picks its shared-memory port by address.
      - ``make test-memtile`` (store, store, load to one DRAM word with IDs
-       completed out of order); top-level remote case in ``make test``
-     - passes (``make test-memtile``, top ``ordering``)
+       completed out of order); top-level remote case in ``make test``;
+       top ``mesh_order`` (a store in one cluster and a load of the same
+       DRAM word in the next, ordered by a FENCE and an AMO flag)
+     - passes (``make test-memtile``, top ``ordering`` and ``mesh_order``
+       on both builds). In ``mesh_order`` on seed 1, 41 racing reads on
+       the small build and 79 on the large one reached the AXI port within
+       8 cycles of the write response to their word, which shows them
+       waiting in the bridge, and every load after the unfenced flag
+       already saw the new value.
    * - DR-2
      - A chained ``vse32`` and a later ``vle32`` of one hart to one word:
        a lane of the load is granted before the lane of the store.
@@ -203,7 +210,18 @@ list in the README repeats every row that is not yet covered.
        absorbed.
      - ``make model`` (mesh protocol model) and a top-level double
        ``ndmreset`` case in ``make test``
-     - the model passes and finds the counterexample without the hold (``make model``, ``make model-counterexample``), and ``make test-memtile`` holds the reset until stale responses are absorbed. The top-level double ``ndmreset`` case is open.
+     - the model passes and finds the counterexample without the hold
+       (``make model``, ``make model-counterexample``), and
+       ``make test-memtile`` holds the reset until stale responses are
+       absorbed. Top ``reset_epoch`` and ``reset_epoch_load`` pass on both
+       builds. They pulse ``ndmreset`` twice while a refill or a core load
+       with 2000 to 3000 cycles of latency is out. On seed 1 the refill
+       left at cycle 42, the resets ran from 148 to 211 and the response
+       came at 2554, on both builds. The cluster stayed in reset until
+       then and ran the new boot line, whose own read returned the new
+       value. The cluster is also held after the first reset until the
+       refill is back, as the reset section of the interface
+       specification asks, so no request is made between the two resets.
    * - R-4
      - ``vluxei32 v8,(a0),v8`` with an error at element 2 after element 5
        was written: the restart uses element 5's data as its index.

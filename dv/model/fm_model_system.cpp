@@ -17,6 +17,7 @@ System::System(const fm_model_config_t &model_config) : config(model_config) {
     clusters[c].event_mask.assign(config.cores_per_cluster, 0);
     clusters[c].event_irq_mask.assign(config.cores_per_cluster, 0);
     clusters[c].staging.assign(config.cores_per_cluster, DmaDescriptor{});
+    clusters[c].descriptor_status.fill(kDmaDone);
   }
   l2.assign(config.l2_bytes, 0);
   for (unsigned c = 0; c < config.clusters; ++c) {
@@ -93,6 +94,18 @@ void System::add_error_range(uint32_t base, uint32_t size) {
 bool System::error_response(uint32_t address, unsigned size) const {
   const uint64_t end = static_cast<uint64_t>(address) + size;
   for (const auto &range : error_ranges_) {
+    if (address < range.second && end > range.first) return true;
+  }
+  return false;
+}
+
+void System::add_race_range(uint32_t base, uint32_t size) {
+  race_ranges_.emplace_back(base, static_cast<uint64_t>(base) + size);
+}
+
+bool System::in_race_range(uint32_t address, unsigned size) const {
+  const uint64_t end = static_cast<uint64_t>(address) + size;
+  for (const auto &range : race_ranges_) {
     if (address < range.second && end > range.first) return true;
   }
   return false;
