@@ -122,6 +122,10 @@ module fm_power_formal
   logic qaccept_n_r;
   logic qdeny_r;
   logic stopped_r;
+  logic stopped_2_r;
+  logic qreq_n_2_r;
+  logic qreq_n_3_r;
+  logic deny_cause_r;
   logic cluster_rst_n_prev_r;
   logic [3:0] reset_run_r;
   logic [4:0] pending_r;
@@ -145,6 +149,10 @@ module fm_power_formal
     qaccept_n_r <= qaccept_n;
     qdeny_r <= qdeny;
     stopped_r <= clocks_stopped;
+    stopped_2_r <= stopped_r;
+    qreq_n_2_r <= qreq_n_r;
+    qreq_n_3_r <= qreq_n_2_r;
+    deny_cause_r <= deny_cause;
     cluster_rst_n_prev_r <= cluster_rst_n;
 
     // Cycles of cluster reset with the clocks running, saturating
@@ -198,6 +206,20 @@ module fm_power_formal
   a_answer_bounded :
   assert property (@(posedge i_clk) !past_valid_r || pending_r <= 5'(BOUND));
 
+  // Handshake timing: a deny cause at the fall of QREQn is denied in the
+  // next cycle, and QACCEPTn rises exactly two cycles after QREQn
+  a_deny_at_once :
+  assert property (@(posedge i_clk) !past_valid_r || !qreq_n_2_r || qreq_n_r || !deny_cause_r ||
+                   qdeny);
+
+  a_release_after_two :
+  assert property (@(posedge i_clk) !past_valid_r || !qaccept_n || qaccept_n_r ||
+                   (qreq_n_r && qreq_n_2_r && !qreq_n_3_r));
+
+  a_release_in_time :
+  assert property (@(posedge i_clk) !past_valid_r || !qreq_n_r || !qreq_n_2_r || qreq_n_3_r ||
+                   qaccept_n_r || qaccept_n);
+
   // Accept and deny decisions
   a_accept_drained :
   assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || drain_seen_r);
@@ -214,7 +236,8 @@ module fm_power_formal
                    reset_run_r >= 4'(RESET_CYCLES));
 
   a_gate_before_accept :
-  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || stopped_r);
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r ||
+                   (stopped_r && !stopped_2_r));
 
   a_clocks_before_release :
   assert property (@(posedge i_clk) !past_valid_r || !cluster_rst_n || cluster_rst_n_prev_r ||
@@ -259,5 +282,33 @@ module fm_power_formal
   assert property (@(posedge i_clk) !i_rst_n || !clocks_stopped ||
                    ((core_clk_en == '0) && (vector_clk_en == '0) && !dma_clk_en &&
                     !icache_clk_en && !tcdm_clk_en && !periph_clk_en));
+
+  // Outcomes the cover run must reach, so that the assumptions leave every
+  // branch of the handshake open
+  c_accept :
+  cover property (@(posedge i_clk) past_valid_r && !qaccept_n && qaccept_n_r);
+
+  c_release :
+  cover property (@(posedge i_clk) past_valid_r && qaccept_n && !qaccept_n_r);
+
+  c_deny_at_once :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && qreq_n_2_r);
+
+  c_deny_in_drain :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !qreq_n_2_r &&
+                  pending_r < 5'(DRAIN_LIMIT));
+
+  c_deny_drain_limit :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !deny_seen_r &&
+                  pending_r >= 5'(DRAIN_LIMIT));
+
+  c_core_gated :
+  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !core_clk_en[0] &&
+                  core_clk_en[1]);
+
+  c_units_gated :
+  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !clocks_stopped &&
+                  !vector_clk_en[0] && !dma_clk_en && !icache_clk_en && !tcdm_clk_en &&
+                  !periph_clk_en);
 
 endmodule

@@ -221,7 +221,23 @@ module fm_router_formal
     assert property (@(posedge i_clk) !reset_seen_r || &input_credits_ok);
   end
 
+  // The packet proof takes the credit invariants as given, because the
+  // credit proof shows them for every reachable state and PDR need not find
+  // them again
+  if (!CHECK_CREDIT) begin : g_credit_given
+    a_output_credits_given :
+    assume property (@(posedge i_clk) !reset_seen_r || &output_credits_ok);
+
+    a_input_credits_given :
+    assume property (@(posedge i_clk) !reset_seen_r || &input_credits_ok);
+  end
+
   if (CHECK_PACKET) begin : g_packet
+    // Test mode opens every entry gate, so each entry loads the link flit
+    // and the buffers are no longer queues. The pin is tied low in function.
+    a_function_mode :
+    assume property (@(posedge i_clk) !i_test_en);
+
     a_out_framing :
     assert property (@(posedge i_clk) !reset_seen_r || &framing_ok);
 
@@ -237,9 +253,9 @@ module fm_router_formal
 
   // Gated cycles change nothing
   //
-  // The clock gate is modelled as a wire, so we compare every control
-  // register across each edge at which the real gate would be closed. Data
-  // registers are written only under a flit arrival, a grant or a traversal.
+  // Every control register holds across an edge at which the router gate is
+  // closed, and a closed gate never meets a flit arrival, a grant or a
+  // traversal, which are the only writes of the data registers.
   localparam int VC_BITS = NUM_PORTS * NUM_VCS;
   localparam int ARB_W = NUM_PORTS * VC_BITS;
   localparam int CONTROL_W = VC_BITS * (2 * COUNT_W + 2) + 2 * NUM_PORTS + ARB_W;

@@ -121,8 +121,6 @@ module fm_tcdm_formal
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     logic gate_open;
-    logic gate_open_r;
-    logic checked_r = 1'b0;
 
     a_one_port_per_bank :
     assert property (@(posedge i_clk) !reset_seen_r || (bank_grant[bank] & (bank_grant[bank] - 1'b1)) == '0);
@@ -131,10 +129,8 @@ module fm_tcdm_formal
     assert property (@(posedge i_clk) !reset_seen_r || !i_rst_n || !rmw_granted_r[bank] ||
                      bank_grant[bank] == '0);
 
-    // Gated cycles change nothing
-    //
-    // The clock gate is modelled as a wire. A closed bank gate must find no
-    // grant and an empty pipeline, because those are the only writes.
+    // A closed bank gate must find no grant and an empty pipeline, because
+    // those are the only writes
     assign gate_open = u_tcdm.g_bank[bank].u_bank.bank_clk_en || i_test_en;
 
     a_bank_gated_idle :

@@ -7,13 +7,15 @@ depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS --top fm_tcdm_formal -G CHECK_DATA=0 fm_pkg.sv fm_clock_gate_formal.sv fm_sram_1rw.sv fm_tcdm_bank.sv fm_tcdm_reservation.sv fm_tcdm.sv fm_tcdm_formal.sv
+read_slang -D SYNTHESIS --top fm_tcdm_formal -G CHECK_DATA=0 fm_pkg.sv fm_clock_gate.sv fm_sram_1rw.sv fm_tcdm_bank.sv fm_tcdm_reservation.sv fm_tcdm.sv fm_tcdm_formal.sv
 prep -top fm_tcdm_formal
+script fm_gated_clocks.ys
 
 [files]
-fm_clock_gate_formal.sv
+fm_gated_clocks.ys
 fm_tcdm_formal.sv
 ../../rtl/pkg/fm_pkg.sv
+../../rtl/common/fm_clock_gate.sv
 ../../rtl/common/fm_sram_1rw.sv
 ../../rtl/cluster/fm_tcdm_bank.sv
 ../../rtl/cluster/fm_tcdm_reservation.sv

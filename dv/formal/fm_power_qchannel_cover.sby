@@ -1,0 +1,16 @@
+# Power controller: every handshake outcome and unit gating reached, 24 cycles
+[options]
+mode cover
+depth 24
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS --top fm_power_formal fm_pkg.sv fm_power.sv fm_power_formal.sv
+prep -top fm_power_formal
+
+[files]
+fm_power_formal.sv
+../../rtl/pkg/fm_pkg.sv
+../../rtl/cluster/fm_power.sv
