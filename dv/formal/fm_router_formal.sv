@@ -3,10 +3,13 @@
 // Every input link is driven by an upstream that spends only the credits the
 // router returned, and every output link feeds a downstream that holds the
 // flits until it returns their credits at a time of its choosing. Each input
-// flit carries its port, VC and a per-VC sequence number in its low data bits,
-// so the output checks see packet order end to end. Each kind of check is
-// one assertion over every port and VC, which suits PDR better than a
-// hundred separate ones.
+// flit carries its port and VC in its low data bits, and the flits of one
+// VC index also carry a sequence number per input port, so the packet checks
+// on the output VC of that index that we watch see packet order end to end.
+// The watched output VC is a free choice that stays fixed, which covers every
+// output VC in one proof with the state of one. Each credit check is one
+// assertion over every port and VC, which suits PDR better than a hundred
+// separate ones.
 module fm_router_formal
   import fm_pkg::*;
 #(
@@ -18,7 +21,9 @@ module fm_router_formal
     input logic i_rst_n,
     input logic i_test_en,
     input flit_t [NUM_PORTS-1:0] i_flit,
-    input credit_t [NUM_PORTS-1:0] i_credit
+    input credit_t [NUM_PORTS-1:0] i_credit,
+    input logic [2:0] i_watch_port,
+    input logic [1:0] i_watch_vc
 );
 
   localparam int VC_DEPTH = 2;
@@ -29,6 +34,8 @@ module fm_router_formal
   localparam int PORT_LSB = 0;
   localparam int VC_LSB = 3;
   localparam int SEQ_LSB = 5;
+  localparam int INPUTS = NUM_PORTS * NUM_VCS;
+  localparam int INPUT_W = $clog2(INPUTS);
 
   credit_t [NUM_PORTS-1:0] credit_out;
   flit_t [NUM_PORTS-1:0] flit_out;
@@ -93,7 +100,7 @@ module fm_router_formal
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][GHOST_W-1:0] upstream_credit_r;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0][GHOST_W-1:0] downstream_held_r;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_open_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SEQ_W-1:0] in_seq_r;
+  logic [NUM_PORTS-1:0][SEQ_W-1:0] in_seq_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -112,37 +119,48 @@ module fm_router_formal
               GHOST_W'(credit_out[p][v]);
           downstream_held_r[p][v] <= downstream_held_r[p][v] + GHOST_W'(depart[p][v]) -
               GHOST_W'(i_credit[p][v]);
-          if (arrive[p][v]) begin
-            in_open_r[p][v] <= !i_flit[p].tail;
-            in_seq_r[p][v]  <= in_seq_r[p][v] + 1'b1;
-          end
+          if (arrive[p][v]) in_open_r[p][v] <= !i_flit[p].tail;
         end
+        if (arrive[p][i_watch_vc]) in_seq_r[p] <= in_seq_r[p] + 1'b1;
       end
     end
   end
 
-  // Output side packet state
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] out_open_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][2:0] out_port_r;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0][SEQ_W-1:0] out_seq_r;
+  // Watched output VC, fixed after the first cycle
+  logic [2:0] watch_port_r;
+  logic [1:0] watch_vc_r;
+  logic watch_started_r = 1'b0;
+  logic watch_depart;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      out_open_r <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int v = 0; v < NUM_VCS; v++) begin
-          if (depart[p][v]) out_open_r[p][v] <= !flit_out[p].tail;
-        end
-      end
-    end
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      for (int v = 0; v < NUM_VCS; v++) begin
-        if (depart[p][v]) begin
-          out_port_r[p][v] <= flit_out[p].data[PORT_LSB+:3];
-          out_seq_r[p][v]  <= flit_out[p].data[SEQ_LSB+:SEQ_W];
-        end
-      end
+    watch_port_r <= i_watch_port;
+    watch_vc_r <= i_watch_vc;
+    watch_started_r <= 1'b1;
+  end
+
+  a_watch_fixed :
+  assume property (@(posedge i_clk) !watch_started_r ||
+                   (i_watch_port == watch_port_r && i_watch_vc == watch_vc_r));
+
+  a_watch_port :
+  assume property (@(posedge i_clk) 32'(i_watch_port) < NUM_PORTS);
+
+  assign watch_depart = depart[i_watch_port][i_watch_vc];
+
+  // Packet state of the watched output VC
+  flit_t watch_flit;
+  logic out_open_r;
+  logic [2:0] out_port_r;
+  logic [SEQ_W-1:0] out_seq_r;
+
+  assign watch_flit = flit_out[i_watch_port];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_open_r <= 1'b0;
+    else if (watch_depart) out_open_r <= !watch_flit.tail;
+    if (watch_depart) begin
+      out_port_r <= watch_flit.data[PORT_LSB+:3];
+      out_seq_r  <= watch_flit.data[SEQ_LSB+:SEQ_W];
     end
   end
 
@@ -177,22 +195,18 @@ module fm_router_formal
       a_in_framing :
       assume property (@(posedge i_clk) !arrive[p][v] || i_flit[p].head == !in_open_r[p][v]);
 
-      a_stamp_seq :
-      assume property (@(posedge i_clk) !arrive[p][v] ||
-                       i_flit[p].data[SEQ_LSB+:SEQ_W] == in_seq_r[p][v]);
-
       a_return_held :
       assume property (@(posedge i_clk) !i_credit[p][v] || downstream_held_r[p][v] != '0);
     end
+
+    a_stamp_seq :
+    assume property (@(posedge i_clk) !arrive[p][i_watch_vc] ||
+                     i_flit[p].data[SEQ_LSB+:SEQ_W] == in_seq_r[p]);
   end
 
-  // Checks over every port and VC
+  // Credit checks over every port and VC
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] output_credits_ok;
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] input_credits_ok;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] framing_ok;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] keeps_vc_ok;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] same_source_ok;
-  logic [NUM_PORTS-1:0][NUM_VCS-1:0] in_sequence_ok;
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -202,16 +216,24 @@ module fm_router_formal
             GHOST_W'(VC_DEPTH);
         input_credits_ok[p][v] = upstream_credit_r[p][v] + GHOST_W'(u_router.count_r[p][v]) +
             GHOST_W'(u_router.credit_return_r[p][v]) == GHOST_W'(VC_DEPTH);
-        framing_ok[p][v] = !depart[p][v] || flit_out[p].head == !out_open_r[p][v];
-        keeps_vc_ok[p][v] = !depart[p][v] || (vc_index(flit_out[p].vnet, flit_out[p].vc) == v &&
-                                              flit_out[p].data[VC_LSB+:VC_W] == VC_W'(v));
-        same_source_ok[p][v] = !depart[p][v] || flit_out[p].head ||
-            flit_out[p].data[PORT_LSB+:3] == out_port_r[p][v];
-        in_sequence_ok[p][v] = !depart[p][v] || flit_out[p].head ||
-            flit_out[p].data[SEQ_LSB+:SEQ_W] == out_seq_r[p][v] + 1'b1;
       end
     end
   end
+
+  // Packet checks on the watched output VC
+  logic framing_ok;
+  logic keeps_vc_ok;
+  logic same_source_ok;
+  logic in_sequence_ok;
+
+  assign framing_ok = !watch_depart || watch_flit.head == !out_open_r;
+  assign keeps_vc_ok = !watch_depart || (vc_index(
+      watch_flit.vnet, watch_flit.vc
+  ) == i_watch_vc && watch_flit.data[VC_LSB+:VC_W] == i_watch_vc);
+  assign same_source_ok = !watch_depart || watch_flit.head ||
+      watch_flit.data[PORT_LSB+:3] == out_port_r;
+  assign in_sequence_ok = !watch_depart || watch_flit.head ||
+      watch_flit.data[SEQ_LSB+:SEQ_W] == out_seq_r + 1'b1;
 
   if (CHECK_CREDIT) begin : g_credit
     a_output_credits :
@@ -239,16 +261,176 @@ module fm_router_formal
     assume property (@(posedge i_clk) !i_test_en);
 
     a_out_framing :
-    assert property (@(posedge i_clk) !reset_seen_r || &framing_ok);
+    assert property (@(posedge i_clk) !reset_seen_r || framing_ok);
 
     a_out_keeps_vc :
-    assert property (@(posedge i_clk) !reset_seen_r || &keeps_vc_ok);
+    assert property (@(posedge i_clk) !reset_seen_r || keeps_vc_ok);
 
     a_out_same_source :
-    assert property (@(posedge i_clk) !reset_seen_r || &same_source_ok);
+    assert property (@(posedge i_clk) !reset_seen_r || same_source_ok);
 
     a_out_in_sequence :
-    assert property (@(posedge i_clk) !reset_seen_r || &in_sequence_ok);
+    assert property (@(posedge i_clk) !reset_seen_r || in_sequence_ok);
+
+    // Order invariant of the watched VC index
+    //
+    // The checks above are not inductive on their own, and PDR did not find
+    // a strengthening within 25 minutes. So we state where every flit bound
+    // for the watched output VC sits and in which order, which makes the set
+    // inductive at depth 3. With VC_DEPTH at 2 the slot after the read
+    // pointer is simply the other slot.
+    localparam int STAMP_W = SEQ_LSB + SEQ_W;
+
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] head_all;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] tail_all;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0][2:0] route_all;
+    logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0][STAMP_W-1:0] stamp_all;
+    logic buffers_ok;
+    logic output_ok;
+    logic select_ok;
+    logic traversal_ok;
+    logic traversal_order_ok;
+    logic pipeline_ok;
+    logic owner_ok;
+
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_in
+      for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
+        for (genvar k = 0; k < VC_DEPTH; k++) begin : g_slot
+          assign head_all[p][v][k] = u_router.g_input[p].g_vc[v].g_entry[k].entry_r.head;
+          assign tail_all[p][v][k] = u_router.g_input[p].g_vc[v].g_entry[k].entry_r.tail;
+          assign route_all[p][v][k] = u_router.g_input[p].g_vc[v].g_entry[k].entry_r.route;
+          assign stamp_all[p][v][k] = u_router.g_input[p].g_vc[v].g_entry[k].entry_r.data[STAMP_W-1:0];
+        end
+      end
+    end
+
+    // Traversal stage and output register of the watched output VC, and the
+    // last flit granted to it
+    logic [INPUT_W-1:0] traversal_input;
+    logic [2:0] traversal_port;
+    logic traversal_watched;
+    logic traversal_slot;
+    logic [STAMP_W-1:0] traversal_stamp;
+    logic traversal_head;
+    logic traversal_tail;
+    logic output_watched;
+    logic before_open;
+    logic [2:0] before_port;
+    logic [SEQ_W-1:0] before_seq;
+    logic last_open;
+    logic [2:0] last_port;
+    logic [SEQ_W-1:0] last_seq;
+
+    assign traversal_input = u_router.st_input_r[i_watch_port];
+    assign traversal_port = traversal_input[INPUT_W-1:VC_W];
+    assign traversal_watched = u_router.st_valid_r[i_watch_port] &&
+        traversal_input[VC_W-1:0] == i_watch_vc;
+    assign traversal_slot = u_router.read_ptr_r[traversal_port][i_watch_vc][1];
+    assign traversal_stamp = stamp_all[traversal_port][i_watch_vc][traversal_slot];
+    assign traversal_head = head_all[traversal_port][i_watch_vc][traversal_slot];
+    assign traversal_tail = tail_all[traversal_port][i_watch_vc][traversal_slot];
+    assign output_watched = u_router.out_valid_r[i_watch_port] && out_vc_r[i_watch_port] == i_watch_vc;
+
+    assign before_open = output_watched ? !watch_flit.tail : out_open_r;
+    assign before_port = output_watched ? watch_flit.data[PORT_LSB+:3] : out_port_r;
+    assign before_seq = output_watched ? watch_flit.data[SEQ_LSB+:SEQ_W] : out_seq_r;
+    assign last_open = traversal_watched ? !traversal_tail : before_open;
+    assign last_port = traversal_watched ? traversal_stamp[PORT_LSB+:3] : before_port;
+    assign last_seq = traversal_watched ? traversal_stamp[SEQ_LSB+:SEQ_W] : before_seq;
+
+    assign output_ok = !u_router.out_valid_r[i_watch_port] || vc_index(
+        watch_flit.vnet, watch_flit.vc
+    ) == out_vc_r[i_watch_port];
+    assign select_ok = !u_router.st_valid_r[i_watch_port] ||
+        u_router.st_select_r[i_watch_port] == INPUTS'(1) << traversal_input;
+    assign traversal_ok = 32'(traversal_port) < NUM_PORTS &&
+        u_router.TURNS[traversal_port][i_watch_port] &&
+        u_router.credit_return_r[traversal_port][i_watch_vc] &&
+        route_all[traversal_port][i_watch_vc][traversal_slot] == i_watch_port &&
+        traversal_head == !before_open;
+    assign traversal_order_ok = traversal_head ||
+        (traversal_stamp[PORT_LSB+:3] == before_port &&
+         traversal_stamp[SEQ_LSB+:SEQ_W] == before_seq + 1'b1);
+    assign pipeline_ok = output_ok && select_ok &&
+        (!traversal_watched || (traversal_ok && traversal_order_ok)) &&
+        u_router.owned_r[i_watch_port][i_watch_vc] == last_open;
+
+    // Each buffer of the watched VC index holds its flits in arrival order
+    // behind the read pointer, and a body flit waiting for the watched output
+    // belongs to the packet that holds it
+    always_comb begin
+      buffers_ok = 1'b1;
+      owner_ok   = 1'b1;
+      for (int q = 0; q < NUM_PORTS; q++) begin
+        logic [COUNT_W-1:0] count;
+        logic returning;
+        logic [VC_DEPTH-1:0] read_ptr;
+        logic [VC_DEPTH-1:0] write_ptr;
+        int held;
+        int oldest;
+        int newest;
+        int waiting;
+        logic open;
+        logic [2:0] packet_route;
+        logic [STAMP_W-1:0] stamp_base;
+        logic waits_for_watch;
+
+        count = u_router.count_r[q][i_watch_vc];
+        returning = u_router.credit_return_r[q][i_watch_vc];
+        read_ptr = u_router.read_ptr_r[q][i_watch_vc];
+        write_ptr = u_router.write_ptr_r[q][i_watch_vc];
+        held = int'(count) + int'(returning);
+        oldest = int'(read_ptr[1]);
+        newest = (held == 2) ? 1 - oldest : oldest;
+        waiting = returning ? 1 - oldest : oldest;
+        open = in_open_r[q][i_watch_vc];
+        packet_route = u_router.packet_route_r[q][i_watch_vc];
+        stamp_base = {in_seq_r[q], i_watch_vc, 3'(q)};
+
+        buffers_ok &= (read_ptr == 2'b01 || read_ptr == 2'b10) &&
+            write_ptr == ((held == 1) ? {read_ptr[0], read_ptr[1]} : read_ptr) &&
+            held <= VC_DEPTH && (!open || 32'(packet_route) < NUM_PORTS);
+        if (held >= 1) begin
+          buffers_ok &= stamp_all[q][i_watch_vc][oldest] ==
+              stamp_base - {SEQ_W'(held), VC_W'(0), 3'd0} &&
+              tail_all[q][i_watch_vc][newest] == !open &&
+              (!open || route_all[q][i_watch_vc][newest] == packet_route) &&
+              32'(route_all[q][i_watch_vc][oldest]) < NUM_PORTS;
+        end
+        if (held == 2) begin
+          buffers_ok &= stamp_all[q][i_watch_vc][1-oldest] ==
+              stamp_base - {SEQ_W'(1), VC_W'(0), 3'd0} &&
+              head_all[q][i_watch_vc][1-oldest] == tail_all[q][i_watch_vc][oldest] &&
+              32'(route_all[q][i_watch_vc][1-oldest]) < NUM_PORTS &&
+              (tail_all[q][i_watch_vc][oldest] ||
+               route_all[q][i_watch_vc][1-oldest] == route_all[q][i_watch_vc][oldest]);
+        end
+        if (returning && 32'(route_all[q][i_watch_vc][oldest]) < NUM_PORTS) begin
+          buffers_ok &= u_router.st_valid_r[route_all[q][i_watch_vc][oldest]] &&
+              u_router.st_input_r[route_all[q][i_watch_vc][oldest]] ==
+              INPUT_W'(q * NUM_VCS) + INPUT_W'(i_watch_vc);
+        end
+
+        if (count != '0) begin
+          waits_for_watch = !head_all[q][i_watch_vc][waiting] &&
+              route_all[q][i_watch_vc][waiting] == i_watch_port;
+        end else begin
+          waits_for_watch = open && packet_route == i_watch_port;
+        end
+        owner_ok &= !waits_for_watch || (last_open && last_port == 3'(q));
+        if (last_open && last_port == 3'(q)) begin
+          owner_ok &= waits_for_watch && in_seq_r[q] - SEQ_W'(count) == last_seq + 1'b1;
+        end
+      end
+    end
+
+    a_order_invariant :
+    assert property (@(posedge i_clk) !reset_seen_r || (buffers_ok && pipeline_ok && owner_ok));
+
+    // Reached by the cover run
+    c_body_departs :
+    cover property (@(posedge i_clk) reset_seen_r && i_rst_n && watch_depart && !watch_flit.head &&
+                    u_router.count_r != '0);
   end
 
   // Gated cycles change nothing

@@ -1,9 +1,10 @@
-# Router packet framing and flit order per output VC on gated buffers, unbounded (PDR)
+# Router packet framing and flit order on the gated buffers, k-induction
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_CREDIT=0 fm_pkg.sv fm_clock_gate.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv
