@@ -913,3 +913,153 @@ so a count is neither lost nor doubled across the gated stretch.
        inhibited must leave ``minstret`` alone.
 
 All of them run on both builds in ``make test-top``.
+
+Formal proofs
+-------------
+
+The formal proofs cover the units whose correctness rests on a handshake or
+an invariant that simulation reaches only by chance: the power controller,
+the router, the shared-memory crossbar and the event unit's barriers. Each
+proof wraps one unit in a small top in ``dv/formal`` whose assumptions stand
+for the unit's neighbours, and SymbiYosys proves the assertions of that top.
+Every property is an ``assert property`` of one expression, so that Yosys
+reads it. The simulation binds (``*_sva.sv``) state the credit, framing and
+gating rules again as concurrent SVA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 48 12 14
+
+   * - Make target
+     - What is proven
+     - Method
+     - Run time
+   * - ``formal-fm_power_qchannel``
+     - Q-channel handshake of a two-core cluster against an AMBA-compliant
+       controller: QACCEPTn and QDENY change only in answer to QREQn and
+       never together, the answer comes within a bound, a deny cause at the
+       fall of QREQn is denied in the next cycle, and an accept needs a
+       drained cluster with no deny cause since the request. The reset is
+       held four cycles with the clocks running before the gate, QACCEPTn
+       falls one cycle after the gate and rises two cycles after QREQn, and
+       the clocks run before the reset is released. Under the clock-gate
+       rule, a unit's enable is low out of reset only while the unit is idle
+       with no request at its input, every enable is on through a reset
+       until the clocks stop, and every enable is off while they are
+       stopped.
+     - PDR, unbounded
+     - 3 s
+   * - ``formal-fm_power_qchannel_cover``
+     - The same top reaches an accept, a release, a deny at once, a deny
+       during the drain, a deny at the drain limit, one core gated and every
+       other unit gated, so the assumptions leave each outcome open.
+     - cover, 24 cycles
+     - 4 s
+   * - ``formal-fm_router_credit``
+     - Credits of every input and output VC of the router at (1,1) of a
+       3x3 mesh are conserved against neighbours that spend only the
+       credits they hold, and a closed router gate never meets a flit, a
+       grant or a traversal and holds every control register.
+     - PDR, unbounded
+     - 137 s
+   * - ``formal-fm_router_packet``
+     - On the gated buffers, every flit on a watched output VC keeps its
+       VC, packets start with a head flit and are not interleaved, and the
+       body flits of a packet come from one input in arrival order.
+     - k-induction, depth 3
+     - 30 s
+   * - ``formal-fm_router_packet_cover``
+     - A body flit leaves on the watched output VC while other flits wait
+       in the buffers.
+     - cover, 8 cycles
+     - 36 s
+   * - ``formal-fm_tcdm_order``
+     - Shared memory with three ports and two banks: one response per
+       accepted request exactly two cycles later, one grant per bank, a
+       read-modify-write keeps its bank for the next cycle, and a closed bank
+       or reservation gate finds nothing to do.
+     - k-induction, depth 6
+     - 3 s
+   * - ``formal-fm_tcdm_data``
+     - Every read and AMO response to one symbolic word matches a model of
+       that word.
+     - k-induction, depth 8
+     - 70 s
+   * - ``formal-fm_ebp_barrier``
+     - A barrier releases exactly when its last participant arrives, sets
+       the barrier event of every participant and no other, and wakes a
+       waiting core within two cycles.
+     - PDR, unbounded
+     - 16 s
+   * - ``formal-fm_clock_gate_model``
+     - The clock-gate model below loads flops behind two gates in series
+       exactly when plain clock enables would.
+     - PDR, unbounded
+     - 2 s
+
+The run times are wall times of one ``make formal`` (301 s in all) on a
+machine with 8 cores that other work loaded to about 16 at the same time.
+Under heavier load the router credit proof has taken up to 272 s.
+
+Clock gates in the proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs read the real latch-based ``fm_clock_gate``. After flattening,
+``dv/formal/fm_gated_clocks.ys`` runs the Yosys pass ``formalff
+-declockgate`` twice, which turns every latch-and-AND gate into a clock
+enable on the flops and RAM ports behind it. The second pass is needed for
+the router's buffer entries, whose gates sit behind the router gate. A
+selection check then fails the run if any flop is still clocked by a gated
+net, and SymbiYosys itself stops on a derived clock. The proofs therefore
+run on one clock, which matters because the router with an enable-honouring
+gate under ``multiclock on`` did not finish in 30 minutes.
+
+Router packet order
+~~~~~~~~~~~~~~~~~~~
+
+Each input flit carries its input port and VC in its low data bits, and the
+flits of one VC index carry a sequence number per input port. The output VC
+that is checked is chosen freely in the first cycle and then held, so one
+proof covers every output VC while it tracks the packet state of only one.
+The checks alone are not inductive, and PDR had not proven them after 20
+minutes. The proof therefore also asserts an order invariant: the flits of
+each buffer sit behind the read pointer in arrival order with consistent
+framing and routes, the traversal stage and the output register continue
+the packet that holds the watched VC, and any body flit waiting for it
+belongs to that packet. With it the set is inductive at depth 3. In a BMC
+run of depth 8 on copies of the router, the proof caught a head flit that
+takes an owned VC, a waiting slot that ignores the credit return and an
+ownership released by the head instead of the tail.
+
+Two assumptions go beyond the neighbours. The test enable is held low,
+because in test mode every entry gate is open and the buffers no longer work
+as queues (the pin is tied low in function). The credit invariants are
+taken as given, because ``formal-fm_router_credit`` proves them for every
+reachable state of the same top with the test enable free.
+
+Limits
+~~~~~~
+
+The router is proven with two-flit buffers, where the product uses four,
+and the order invariant is written for two. The power controller is proven
+with two cores and a drain limit of 6 cycles instead of 4096, because the
+rules do not depend on the limit's value and a short count keeps the state
+small. The shared memory is proven with three ports and two banks of
+sixteen words. The router's order invariant has no simulation counterpart,
+because it relies on the sequence stamps of the proof's own traffic.
+
+Running
+~~~~~~~
+
+``make formal`` runs every ``.sby`` file in ``dv/formal`` one after another
+and prints ``NAME: PASS in N s`` or a failure line for each, then ``formal:
+N passed, M failed``. ``make formal-NAME`` runs one proof, and the logs are
+kept in ``build/formal``. A proof passes only when SymbiYosys reports PASS.
+A counterexample, an induction that does not close, a time-out
+(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it.
+
+``make formal`` is not part of ``make ci`` because of its run time, about 5
+minutes of one core on a loaded machine, most of it in the router credit
+proof and the shared-memory data proof. It should be run after any change to the power controller, the
+router, the shared memory, the event unit, the clock gate or the files in
+``dv/formal``.

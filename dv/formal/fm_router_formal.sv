@@ -275,7 +275,7 @@ module fm_router_formal
     // Order invariant of the watched VC index
     //
     // The checks above are not inductive on their own, and PDR did not find
-    // a strengthening within 25 minutes. So we state where every flit bound
+    // a strengthening within 20 minutes. So we state where every flit bound
     // for the watched output VC sits and in which order, which makes the set
     // inductive at depth 3. With VC_DEPTH at 2 the slot after the read
     // pointer is simply the other slot.
