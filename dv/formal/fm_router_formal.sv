@@ -15,7 +15,8 @@ module fm_router_formal
 #(
     parameter bit CHECK_CREDIT = 1'b1,
     parameter bit CHECK_PACKET = 1'b1,
-    parameter logic [3:0] ACTIVE_VCS = 4'b1111
+    parameter logic [3:0] ACTIVE_VCS = 4'b1111,
+    parameter int VC_DEPTH = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -26,7 +27,6 @@ module fm_router_formal
     input logic [1:0] i_watch_vc
 );
 
-  localparam int VC_DEPTH = 2;
   localparam int COUNT_W = $clog2(VC_DEPTH + 1);
   localparam int GHOST_W = COUNT_W + 1;
   localparam int VC_W = $clog2(NUM_VCS);
@@ -277,9 +277,22 @@ module fm_router_formal
     // The checks above are not inductive on their own, and PDR did not find
     // a strengthening within 20 minutes. So we state where every flit bound
     // for the watched output VC sits and in which order, which makes the set
-    // inductive at depth 3. With VC_DEPTH at 2 the slot after the read
-    // pointer is simply the other slot.
+    // inductive at depth 3.
     localparam int STAMP_W = SEQ_LSB + SEQ_W;
+    localparam int SLOT_W = $clog2(VC_DEPTH);
+
+    function automatic int slot_of(logic [VC_DEPTH-1:0] pointer);
+      int index;
+      index = 0;
+      for (int k = 0; k < VC_DEPTH; k++) begin
+        if (pointer[k]) index = k;
+      end
+      return index;
+    endfunction
+
+    function automatic logic onehot(logic [VC_DEPTH-1:0] pointer);
+      return pointer != '0 && (pointer & (pointer - 1'b1)) == '0;
+    endfunction
 
     logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] head_all;
     logic [NUM_PORTS-1:0][NUM_VCS-1:0][VC_DEPTH-1:0] tail_all;
@@ -309,7 +322,7 @@ module fm_router_formal
     logic [INPUT_W-1:0] traversal_input;
     logic [2:0] traversal_port;
     logic traversal_watched;
-    logic traversal_slot;
+    logic [SLOT_W-1:0] traversal_slot;
     logic [STAMP_W-1:0] traversal_stamp;
     logic traversal_head;
     logic traversal_tail;
@@ -325,7 +338,7 @@ module fm_router_formal
     assign traversal_port = traversal_input[INPUT_W-1:VC_W];
     assign traversal_watched = u_router.st_valid_r[i_watch_port] &&
         traversal_input[VC_W-1:0] == i_watch_vc;
-    assign traversal_slot = u_router.read_ptr_r[traversal_port][i_watch_vc][1];
+    assign traversal_slot = SLOT_W'(slot_of(u_router.read_ptr_r[traversal_port][i_watch_vc]));
     assign traversal_stamp = stamp_all[traversal_port][i_watch_vc][traversal_slot];
     assign traversal_head = head_all[traversal_port][i_watch_vc][traversal_slot];
     assign traversal_tail = tail_all[traversal_port][i_watch_vc][traversal_slot];
@@ -368,11 +381,13 @@ module fm_router_formal
         logic [VC_DEPTH-1:0] write_ptr;
         int held;
         int oldest;
-        int newest;
+        int slot;
+        int next;
         int waiting;
         logic open;
         logic [2:0] packet_route;
         logic [STAMP_W-1:0] stamp_base;
+        logic [VC_DEPTH-1:0] write_expect;
         logic waits_for_watch;
 
         count = u_router.count_r[q][i_watch_vc];
@@ -380,30 +395,40 @@ module fm_router_formal
         read_ptr = u_router.read_ptr_r[q][i_watch_vc];
         write_ptr = u_router.write_ptr_r[q][i_watch_vc];
         held = int'(count) + int'(returning);
-        oldest = int'(read_ptr[1]);
-        newest = (held == 2) ? 1 - oldest : oldest;
-        waiting = returning ? 1 - oldest : oldest;
+        oldest = slot_of(read_ptr);
+        waiting = returning ? (oldest + 1) % VC_DEPTH : oldest;
         open = in_open_r[q][i_watch_vc];
         packet_route = u_router.packet_route_r[q][i_watch_vc];
         stamp_base = {in_seq_r[q], i_watch_vc, 3'(q)};
 
-        buffers_ok &= (read_ptr == 2'b01 || read_ptr == 2'b10) &&
-            write_ptr == ((held == 1) ? {read_ptr[0], read_ptr[1]} : read_ptr) &&
-            held <= VC_DEPTH && (!open || 32'(packet_route) < NUM_PORTS);
-        if (held >= 1) begin
-          buffers_ok &= stamp_all[q][i_watch_vc][oldest] ==
-              stamp_base - {SEQ_W'(held), VC_W'(0), 3'd0} &&
-              tail_all[q][i_watch_vc][newest] == !open &&
-              (!open || route_all[q][i_watch_vc][newest] == packet_route) &&
-              32'(route_all[q][i_watch_vc][oldest]) < NUM_PORTS;
+        write_expect = read_ptr;
+        for (int position = 0; position < VC_DEPTH; position++) begin
+          if (position < held) begin
+            write_expect = {write_expect[VC_DEPTH-2:0], write_expect[VC_DEPTH-1]};
+          end
         end
-        if (held == 2) begin
-          buffers_ok &= stamp_all[q][i_watch_vc][1-oldest] ==
-              stamp_base - {SEQ_W'(1), VC_W'(0), 3'd0} &&
-              head_all[q][i_watch_vc][1-oldest] == tail_all[q][i_watch_vc][oldest] &&
-              32'(route_all[q][i_watch_vc][1-oldest]) < NUM_PORTS &&
-              (tail_all[q][i_watch_vc][oldest] ||
-               route_all[q][i_watch_vc][1-oldest] == route_all[q][i_watch_vc][oldest]);
+        buffers_ok &= onehot(read_ptr);
+        buffers_ok &= write_ptr == write_expect && held <= VC_DEPTH &&
+            (!open || 32'(packet_route) < NUM_PORTS);
+
+        // Flits from the oldest on, each continuing the one before
+        for (int position = 0; position < VC_DEPTH; position++) begin
+          slot = (oldest + position) % VC_DEPTH;
+          next = (slot + 1) % VC_DEPTH;
+          if (position < held) begin
+            buffers_ok &= stamp_all[q][i_watch_vc][slot] ==
+                stamp_base - {SEQ_W'(held - position), VC_W'(0), 3'd0} &&
+                32'(route_all[q][i_watch_vc][slot]) < NUM_PORTS;
+          end
+          if (position + 1 < held) begin
+            buffers_ok &= head_all[q][i_watch_vc][next] == tail_all[q][i_watch_vc][slot] &&
+                (tail_all[q][i_watch_vc][slot] ||
+                 route_all[q][i_watch_vc][next] == route_all[q][i_watch_vc][slot]);
+          end
+          if (position + 1 == held) begin
+            buffers_ok &= tail_all[q][i_watch_vc][slot] == !open &&
+                (!open || route_all[q][i_watch_vc][slot] == packet_route);
+          end
         end
         if (returning && 32'(route_all[q][i_watch_vc][oldest]) < NUM_PORTS) begin
           buffers_ok &= u_router.st_valid_r[route_all[q][i_watch_vc][oldest]] &&
