@@ -957,22 +957,23 @@ gating rules again as concurrent SVA.
      - 4 s
    * - ``formal-fm_router_credit``
      - Credits of every input and output VC of the router at (1,1) of a
-       3x3 mesh are conserved against neighbours that spend only the
-       credits they hold, and a closed router gate never meets a flit, a
-       grant or a traversal and holds every control register.
-     - PDR, unbounded
-     - 137 s
+       3x3 mesh, with four-flit buffers as in the product, are conserved
+       against neighbours that spend only the credits they hold, and a
+       closed router gate never meets a flit, a grant or a traversal and
+       holds every control register.
+     - k-induction, depth 2
+     - 19 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 30 s
+     - 67 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 36 s
+     - 56 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -1026,10 +1027,11 @@ minutes. The proof therefore also asserts an order invariant: the flits of
 each buffer sit behind the read pointer in arrival order with consistent
 framing and routes, the traversal stage and the output register continue
 the packet that holds the watched VC, and any body flit waiting for it
-belongs to that packet. With it the set is inductive at depth 3. In a BMC
-run of depth 8 on copies of the router, the proof caught a head flit that
+belongs to that packet. With it the set is inductive at depth 3. In BMC
+runs of depth 8 on copies of the router, the proof caught a head flit that
 takes an owned VC, a waiting slot that ignores the credit return and an
-ownership released by the head instead of the tail.
+ownership released by the head instead of the tail, and the credit proof
+caught an output credit that is not spent on a grant.
 
 Two assumptions go beyond the neighbours. The test enable is held low,
 because in test mode every entry gate is open and the buffers no longer work
@@ -1040,8 +1042,7 @@ reachable state of the same top with the test enable free.
 Limits
 ~~~~~~
 
-The router is proven with two-flit buffers, where the product uses four,
-and the order invariant is written for two. The power controller is proven
+The power controller is proven
 with two cores and a drain limit of 6 cycles instead of 4096, because the
 rules do not depend on the limit's value and a short count keeps the state
 small. The shared memory is proven with three ports and two banks of

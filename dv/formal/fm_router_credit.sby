@@ -1,9 +1,10 @@
-# Router credit conservation and safe clock gating, unbounded (PDR)
+# Router credit conservation and safe clock gating, k-induction
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_PACKET=0 fm_pkg.sv fm_clock_gate.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv

@@ -1,4 +1,4 @@
-// Router at (1,1) of a 3x3 mesh with two-flit VC buffers and free neighbours
+// Router at (1,1) of a 3x3 mesh with four-flit VC buffers and free neighbours
 //
 // Every input link is driven by an upstream that spends only the credits the
 // router returned, and every output link feeds a downstream that holds the
@@ -8,15 +8,14 @@
 // on the output VC of that index that we watch see packet order end to end.
 // The watched output VC is a free choice that stays fixed, which covers every
 // output VC in one proof with the state of one. Each credit check is one
-// assertion over every port and VC, which suits PDR better than a hundred
-// separate ones.
+// assertion over every port and VC.
 module fm_router_formal
   import fm_pkg::*;
 #(
     parameter bit CHECK_CREDIT = 1'b1,
     parameter bit CHECK_PACKET = 1'b1,
     parameter logic [3:0] ACTIVE_VCS = 4'b1111,
-    parameter int VC_DEPTH = 2
+    parameter int VC_DEPTH = 4
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -213,9 +212,12 @@ module fm_router_formal
       for (int v = 0; v < NUM_VCS; v++) begin
         output_credits_ok[p][v] = GHOST_W'(u_router.credit_r[p][v]) +
             GHOST_W'(in_traversal[p][v]) + GHOST_W'(depart[p][v]) + downstream_held_r[p][v] ==
-            GHOST_W'(VC_DEPTH);
+            GHOST_W'(VC_DEPTH) && u_router.credit_r[p][v] <= COUNT_W'(VC_DEPTH) &&
+            downstream_held_r[p][v] <= GHOST_W'(VC_DEPTH);
         input_credits_ok[p][v] = upstream_credit_r[p][v] + GHOST_W'(u_router.count_r[p][v]) +
-            GHOST_W'(u_router.credit_return_r[p][v]) == GHOST_W'(VC_DEPTH);
+            GHOST_W'(u_router.credit_return_r[p][v]) == GHOST_W'(VC_DEPTH) &&
+            upstream_credit_r[p][v] <= GHOST_W'(VC_DEPTH) &&
+            u_router.count_r[p][v] <= COUNT_W'(VC_DEPTH);
       end
     end
   end
@@ -244,8 +246,7 @@ module fm_router_formal
   end
 
   // The packet proof takes the credit invariants as given, because the
-  // credit proof shows them for every reachable state and PDR need not find
-  // them again
+  // credit proof shows them for every reachable state
   if (!CHECK_CREDIT) begin : g_credit_given
     a_output_credits_given :
     assume property (@(posedge i_clk) !reset_seen_r || &output_credits_ok);

@@ -4,7 +4,7 @@ mode prove
 depth 3
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_CREDIT=0 fm_pkg.sv fm_clock_gate.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv
