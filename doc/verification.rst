@@ -935,7 +935,7 @@ gating rules again as concurrent SVA.
      - Method
      - Run time
    * - ``formal-fm_power_qchannel``
-     - Q-channel handshake of a two-core cluster against an AMBA-compliant
+     - Q-channel handshake of a four-core cluster against an AMBA-compliant
        controller: QACCEPTn and QDENY change only in answer to QREQn and
        never together, the answer comes within a bound, a deny cause at the
        fall of QREQn is denied in the next cycle, and an accept needs a
@@ -948,13 +948,13 @@ gating rules again as concurrent SVA.
        until the clocks stop, and every enable is off while they are
        stopped.
      - PDR, unbounded
-     - 3 s
+     - 2 s
    * - ``formal-fm_power_qchannel_cover``
      - The same top reaches an accept, a release, a deny at once, a deny
        during the drain, a deny at the drain limit, one core gated and every
        other unit gated, so the assumptions leave each outcome open.
      - cover, 24 cycles
-     - 4 s
+     - 6 s
    * - ``formal-fm_router_credit``
      - Credits of every input and output VC of the router at (1,1) of a
        3x3 mesh, with four-flit buffers as in the product, are conserved
@@ -962,18 +962,18 @@ gating rules again as concurrent SVA.
        closed router gate never meets a flit, a grant or a traversal and
        holds every control register.
      - k-induction, depth 2
-     - 19 s
+     - 37 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 67 s
+     - 92 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 56 s
+     - 49 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -985,22 +985,21 @@ gating rules again as concurrent SVA.
      - Every read and AMO response to one symbolic word matches a model of
        that word.
      - k-induction, depth 8
-     - 70 s
+     - 84 s
    * - ``formal-fm_ebp_barrier``
      - A barrier releases exactly when its last participant arrives, sets
        the barrier event of every participant and no other, and wakes a
        waiting core within two cycles.
      - PDR, unbounded
-     - 16 s
+     - 10 s
    * - ``formal-fm_clock_gate_model``
      - The clock-gate model below loads flops behind two gates in series
        exactly when plain clock enables would.
      - PDR, unbounded
-     - 2 s
+     - 1 s
 
-The run times are wall times of one ``make formal`` (301 s in all) on a
-machine with 8 cores that other work loaded to about 16 at the same time.
-Under heavier load the router credit proof has taken up to 272 s.
+The run times are wall times of one ``make formal`` (286 s in all) on a
+machine with 8 cores that other work loaded to about 17 at the same time.
 
 Clock gates in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1022,8 +1021,8 @@ Each input flit carries its input port and VC in its low data bits, and the
 flits of one VC index carry a sequence number per input port. The output VC
 that is checked is chosen freely in the first cycle and then held, so one
 proof covers every output VC while it tracks the packet state of only one.
-The checks alone are not inductive, and PDR had not proven them after 20
-minutes. The proof therefore also asserts an order invariant: the flits of
+The checks alone are not inductive, and PDR had not proven them for
+two-flit buffers after 20 minutes. The proof therefore also asserts an order invariant: the flits of
 each buffer sit behind the read pointer in arrival order with consistent
 framing and routes, the traversal stage and the output register continue
 the packet that holds the watched VC, and any body flit waiting for it
@@ -1042,12 +1041,12 @@ reachable state of the same top with the test enable free.
 Limits
 ~~~~~~
 
-The power controller is proven
-with two cores and a drain limit of 6 cycles instead of 4096, because the
-rules do not depend on the limit's value and a short count keeps the state
-small. The shared memory is proven with three ports and two banks of
-sixteen words. The router's order invariant has no simulation counterpart,
-because it relies on the sequence stamps of the proof's own traffic.
+The power controller is proven with a drain limit of 6 cycles instead of
+4096. The rules do not depend on the limit's value, and PDR needs about one
+frame per count (a run with 4096 was stopped at frame 544 after a minute).
+The shared memory is proven with three ports and two banks of sixteen
+words. The router's order invariant has no simulation counterpart, because
+it relies on the sequence stamps of the proof's own traffic.
 
 Running
 ~~~~~~~
@@ -1060,7 +1059,7 @@ A counterexample, an induction that does not close, a time-out
 (``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it.
 
 ``make formal`` is not part of ``make ci`` because of its run time, about 5
-minutes of one core on a loaded machine, most of it in the router credit
-proof and the shared-memory data proof. It should be run after any change to the power controller, the
-router, the shared memory, the event unit, the clock gate or the files in
-``dv/formal``.
+minutes of one core on a loaded machine, most of it in the router packet
+proof and the shared-memory data proof. It should be run after any change
+to the power controller, the router, the shared memory, the event unit, the
+clock gate or the files in ``dv/formal``.

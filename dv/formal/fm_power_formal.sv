@@ -1,4 +1,4 @@
-// Power controller of a two-core cluster: Q-channel, reset sequencing and gate rules
+// Power controller of a four-core cluster: Q-channel, reset sequencing and gate rules
 //
 // The SoC power controller is held to the AMBA handshake, and the cluster
 // reset register is modelled as the cluster builds it, with ndmreset and the
@@ -6,10 +6,11 @@
 module fm_power_formal
   import fm_pkg::*;
 #(
-    localparam int CORES = 2,
+    localparam int CORES = LARGE_CORES,
     localparam int RESET_CYCLES = 4,
     localparam int EXIT_CYCLES = 1,
-    localparam int DRAIN_LIMIT = 6
+    localparam int DRAIN_LIMIT = 6,
+    localparam int PENDING_W = $clog2(DRAIN_LIMIT + RESET_CYCLES + 6)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -128,7 +129,7 @@ module fm_power_formal
   logic deny_cause_r;
   logic cluster_rst_n_prev_r;
   logic [3:0] reset_run_r;
-  logic [4:0] pending_r;
+  logic [PENDING_W-1:0] pending_r;
   logic drain_seen_r;
   logic deny_seen_r;
   logic drained;
@@ -204,7 +205,7 @@ module fm_power_formal
   assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qdeny);
 
   a_answer_bounded :
-  assert property (@(posedge i_clk) !past_valid_r || pending_r <= 5'(BOUND));
+  assert property (@(posedge i_clk) !past_valid_r || pending_r <= PENDING_W'(BOUND));
 
   // Handshake timing: a deny cause at the fall of QREQn is denied in the
   // next cycle, and QACCEPTn rises exactly two cycles after QREQn
@@ -296,11 +297,11 @@ module fm_power_formal
 
   c_deny_in_drain :
   cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !qreq_n_2_r &&
-                  pending_r < 5'(DRAIN_LIMIT));
+                  pending_r < PENDING_W'(DRAIN_LIMIT));
 
   c_deny_drain_limit :
   cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !deny_seen_r &&
-                  pending_r >= 5'(DRAIN_LIMIT));
+                  pending_r >= PENDING_W'(DRAIN_LIMIT));
 
   c_core_gated :
   cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !core_clk_en[0] &&
