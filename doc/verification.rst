@@ -962,18 +962,18 @@ gating rules again as concurrent SVA.
        closed router gate never meets a flit, a grant or a traversal and
        holds every control register.
      - k-induction, depth 2
-     - 37 s
+     - 19 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 92 s
+     - 71 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 49 s
+     - 59 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -985,20 +985,20 @@ gating rules again as concurrent SVA.
      - Every read and AMO response to one symbolic word matches a model of
        that word.
      - k-induction, depth 8
-     - 84 s
+     - 78 s
    * - ``formal-fm_ebp_barrier``
      - A barrier releases exactly when its last participant arrives, sets
        the barrier event of every participant and no other, and wakes a
        waiting core within two cycles.
      - PDR, unbounded
-     - 10 s
+     - 12 s
    * - ``formal-fm_clock_gate_model``
      - The clock-gate model below loads flops behind two gates in series
        exactly when plain clock enables would.
      - PDR, unbounded
      - 1 s
 
-The run times are wall times of one ``make formal`` (286 s in all) on a
+The run times are wall times of one ``make formal`` (251 s in all) on a
 machine with 8 cores that other work loaded to about 17 at the same time.
 
 Clock gates in the proofs
