@@ -1,4 +1,4 @@
-// Power controller of a two-core cluster: Q-channel, reset sequencing and gate rules
+// Power controller of a four-core cluster: Q-channel, reset sequencing and gate rules
 //
 // The SoC power controller is held to the AMBA handshake, and the cluster
 // reset register is modelled as the cluster builds it, with ndmreset and the
@@ -6,10 +6,11 @@
 module fm_power_formal
   import fm_pkg::*;
 #(
-    localparam int CORES = 2,
+    localparam int CORES = LARGE_CORES,
     localparam int RESET_CYCLES = 4,
     localparam int EXIT_CYCLES = 1,
-    localparam int DRAIN_LIMIT = 6
+    localparam int DRAIN_LIMIT = 6,
+    localparam int PENDING_W = $clog2(DRAIN_LIMIT + RESET_CYCLES + 6)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -122,9 +123,13 @@ module fm_power_formal
   logic qaccept_n_r;
   logic qdeny_r;
   logic stopped_r;
+  logic stopped_2_r;
+  logic qreq_n_2_r;
+  logic qreq_n_3_r;
+  logic deny_cause_r;
   logic cluster_rst_n_prev_r;
   logic [3:0] reset_run_r;
-  logic [4:0] pending_r;
+  logic [PENDING_W-1:0] pending_r;
   logic drain_seen_r;
   logic deny_seen_r;
   logic drained;
@@ -145,6 +150,10 @@ module fm_power_formal
     qaccept_n_r <= qaccept_n;
     qdeny_r <= qdeny;
     stopped_r <= clocks_stopped;
+    stopped_2_r <= stopped_r;
+    qreq_n_2_r <= qreq_n_r;
+    qreq_n_3_r <= qreq_n_2_r;
+    deny_cause_r <= deny_cause;
     cluster_rst_n_prev_r <= cluster_rst_n;
 
     // Cycles of cluster reset with the clocks running, saturating
@@ -196,7 +205,21 @@ module fm_power_formal
   assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qdeny);
 
   a_answer_bounded :
-  assert property (@(posedge i_clk) !past_valid_r || pending_r <= 5'(BOUND));
+  assert property (@(posedge i_clk) !past_valid_r || pending_r <= PENDING_W'(BOUND));
+
+  // Handshake timing: a deny cause at the fall of QREQn is denied in the
+  // next cycle, and QACCEPTn rises exactly two cycles after QREQn
+  a_deny_at_once :
+  assert property (@(posedge i_clk) !past_valid_r || !qreq_n_2_r || qreq_n_r || !deny_cause_r ||
+                   qdeny);
+
+  a_release_after_two :
+  assert property (@(posedge i_clk) !past_valid_r || !qaccept_n || qaccept_n_r ||
+                   (qreq_n_r && qreq_n_2_r && !qreq_n_3_r));
+
+  a_release_in_time :
+  assert property (@(posedge i_clk) !past_valid_r || !qreq_n_r || !qreq_n_2_r || qreq_n_3_r ||
+                   qaccept_n_r || qaccept_n);
 
   // Accept and deny decisions
   a_accept_drained :
@@ -214,7 +237,8 @@ module fm_power_formal
                    reset_run_r >= 4'(RESET_CYCLES));
 
   a_gate_before_accept :
-  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r || stopped_r);
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || !qaccept_n_r ||
+                   (stopped_r && !stopped_2_r));
 
   a_clocks_before_release :
   assert property (@(posedge i_clk) !past_valid_r || !cluster_rst_n || cluster_rst_n_prev_r ||
@@ -259,5 +283,33 @@ module fm_power_formal
   assert property (@(posedge i_clk) !i_rst_n || !clocks_stopped ||
                    ((core_clk_en == '0) && (vector_clk_en == '0) && !dma_clk_en &&
                     !icache_clk_en && !tcdm_clk_en && !periph_clk_en));
+
+  // Outcomes the cover run must reach, so that the assumptions leave every
+  // branch of the handshake open
+  c_accept :
+  cover property (@(posedge i_clk) past_valid_r && !qaccept_n && qaccept_n_r);
+
+  c_release :
+  cover property (@(posedge i_clk) past_valid_r && qaccept_n && !qaccept_n_r);
+
+  c_deny_at_once :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && qreq_n_2_r);
+
+  c_deny_in_drain :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !qreq_n_2_r &&
+                  pending_r < PENDING_W'(DRAIN_LIMIT));
+
+  c_deny_drain_limit :
+  cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !deny_seen_r &&
+                  pending_r >= PENDING_W'(DRAIN_LIMIT));
+
+  c_core_gated :
+  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !core_clk_en[0] &&
+                  core_clk_en[1]);
+
+  c_units_gated :
+  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !clocks_stopped &&
+                  !vector_clk_en[0] && !dma_clk_en && !icache_clk_en && !tcdm_clk_en &&
+                  !periph_clk_en);
 
 endmodule

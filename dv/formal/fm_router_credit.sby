@@ -1,17 +1,20 @@
-# Router credit conservation and safe clock gating, unbounded (PDR)
+# Router credit conservation and safe clock gating, k-induction
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_PACKET=0 fm_pkg.sv fm_clock_gate_formal.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv
+read_slang -D SYNTHESIS --top fm_router_formal -G CHECK_PACKET=0 fm_pkg.sv fm_clock_gate.sv fm_rr_arbiter.sv fm_router.sv fm_router_formal.sv
 prep -top fm_router_formal
+script fm_gated_clocks.ys
 
 [files]
-fm_clock_gate_formal.sv
+fm_gated_clocks.ys
 fm_router_formal.sv
 ../../rtl/pkg/fm_pkg.sv
+../../rtl/common/fm_clock_gate.sv
 ../../rtl/common/fm_rr_arbiter.sv
 ../../rtl/mesh/fm_router.sv
