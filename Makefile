@@ -28,7 +28,10 @@ export CCACHE_NOHASHDIR := 1
 # from this make's job server rather than starting a fixed number of its own.
 VERILATOR_BINARY := --main --exe --timing
 
-VERILATOR_MAKEFLAGS = OBJCACHE=$(CCACHE)
+# The models compile at -O1 instead of Verilator's default -Os, which halves
+# the compile time and runs the unit tests as fast. Models that pass their own
+# optimisation level in -CFLAGS keep it.
+VERILATOR_MAKEFLAGS = OBJCACHE=$(CCACHE) OPT_FAST=-O1 OPT_GLOBAL=-O1
 
 .PHONY: all ci mutants lint elab test model synth pnr clean $(addprefix lint-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) FORCE
