@@ -29,6 +29,7 @@ UNITS = {
     "router": (["rtl/mesh/fm_router"], "test-router"),
     "memtile": (["rtl/memtile"], "test-memtile"),
     "power": (["rtl/cluster/fm_power", "rtl/common/fm_clock_gate"], "test-power"),
+    "debug": (["rtl/top/fm_debug"], "test-debug"),
 }
 
 # Fault operators, tried in this order on the drawn line
