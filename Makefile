@@ -88,12 +88,14 @@ clean:
 
 # The README's test command, run by continuous integration. All stages run
 # in one make on $(JOBS) job slots, with -k so that every test runs to its
-# result. The large elaboration is the longest single job, so it goes first
-# and the other stages share the remaining slots while it runs. Each stage
-# prints how long after the start it finished. Every target prints a closing
-# line "NAME: N passed, M failed", and a missing line counts as one failure.
+# result. The tests start first, because the top-level harnesses and their
+# tests are the longest chain, and the mutants come last, so that their
+# copies find the unit models in the compiler cache. Each stage prints how
+# long after the start it finished. Every target prints a closing line
+# "NAME: N passed, M failed", and a missing line counts as one failure.
 CI_LOG := $(BUILD)/ci
 CI_STAGES := elab lint test mutants
+CI_ORDER := test elab lint mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
@@ -103,7 +105,7 @@ ci_results_mutants := mutants
 
 ci:
 	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; \
-	$(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $(addprefix ci-,$(CI_STAGES)) 2>&1 \
+	$(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $(addprefix ci-,$(CI_ORDER)) 2>&1 \
 	  | tee $(CI_LOG)/ci.log; \
 	status=$${PIPESTATUS[0]}; passed=0; failed=0; \
 	for name in $(foreach stage,$(CI_STAGES),$(ci_results_$(stage))); do \

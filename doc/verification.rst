@@ -756,9 +756,9 @@ Continuous integration
 
 ``make ci`` is the test command of the README and of ``.ci/run``. Its four
 stages (elab, lint, test and mutants) run in one make with ``-k`` on
-``JOBS`` job slots. The large elaboration is one single-threaded Yosys job
-and the longest of the run, so it starts first, and the other stages share
-the remaining slots while it runs. For every stage the run prints how long
+``JOBS`` job slots. The tests start first, because the top-level
+harnesses and their tests are the longest chain, and the mutants come last,
+so that the copies they compile find the unit models in the compiler cache. For every stage the run prints how long
 after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
 these lines, for example ``ci: 212 passed, 3 failed``, and a target that
@@ -768,9 +768,18 @@ the sum but do not fail the run.
 
 Every module of both builds goes through Yosys's checks, but only the small
 build is also flattened and checked as a whole. Flattening the large build
-costs about 20 CPU-minutes in one Yosys job, while its per-module checks
-take about 8 minutes, and the two builds share every module, so the checks
-across module boundaries are left to the small build.
+costs about 20 CPU-minutes in one Yosys job, and the two builds share every
+module, so the checks across module boundaries are left to the small build.
+
+The slang front end makes one module per instance, about 2,500 in the large
+build, and the per-module checks then took about 24 CPU-minutes, most of
+them in ``proc_dlatch``. ``syn/elab_dedup.py`` therefore merges the large
+build's modules that are identical once their generated names are
+renumbered and their submodules are replaced by their merged names, which
+leaves 99 distinct modules. Merged modules are equal netlists, so the checks
+see exactly what they saw before. ``make elab-large`` now takes about
+150 CPU-seconds: 107 s to read the design, 16 s to merge and 25 s for the
+checks.
 
 The time goes into C++ compiles of Verilator models, so the build is set up
 to compile each file once and to keep both cores busy:
@@ -853,7 +862,12 @@ The other test targets and the mutants were not timed before the rework.
 Nearly all of the time above is the C++ compile of the models, and the
 simulations take seconds. Compiling the unit models at ``-O0`` was tried on
 ``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
-1.3 s, so the models keep Verilator's default optimisation.
+1.3 s. At ``-O1`` instead of Verilator's default ``-Os`` the DMA testbench
+compiled in 96 s of CPU instead of 200 s and ran as fast (0.22 s against
+0.21 s per seed), so every model compiles at ``-O1``. The top-level harness
+and the vector and shared-memory testbenches already passed ``-O1`` in
+their own flags, and the NLU testbench keeps ``-O2`` because its test runs
+every 16-bit input.
 
 .. list-table:: After the rework, targets timed so far
    :header-rows: 1
