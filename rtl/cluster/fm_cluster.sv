@@ -294,6 +294,7 @@ module fm_cluster
     ) u_vector (
         .i_clk                 (vector_clk[core]),
         .i_rst_n               (cluster_rst_n),
+        .i_test_en             (i_test_en),
         .i_cluster_id          (i_cluster_id),
         .i_core_id             (2'(core)),
         .i_hart_id             (4'(32'(i_cluster_id) * 32'(CORES) + 32'(core))),

@@ -10,6 +10,7 @@ module fm_vector
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_en,
 
     input logic [1:0] i_cluster_id,
     input logic [1:0] i_core_id,
@@ -84,7 +85,7 @@ module fm_vector
   pipe_issue_t nlu_issue;
   vrf_write_t [LANES-1:0] nlu_write;
 
-  // Element enables and stages that only the ALU uses
+  // Element enables that only the ALU uses, and stages that only time the lane clocks
   logic [LANES-1:0][3:0] mul_active;
   logic [LANES-1:0][3:0] mul_mask_bits;
   pipe_stage_t [MUL_WRITE_DELAY-1:0] mul_stages;
@@ -95,6 +96,13 @@ module fm_vector
 
   assign unused_pipe_outputs = ^{mul_active, mul_mask_bits, mul_stages, nlu_active, nlu_mask_bits,
                                  nlu_stages};
+
+  // Pipe clocks inside the lanes, and the load-store unit clock
+  logic mul_in_flight;
+  logic nlu_in_flight;
+  logic [SB_ID_W:0] lsu_pending_r;
+  logic lsu_clk_en;
+  logic lsu_clk;
 
   logic [VADDR_W-1:0] lsu_raddr_data;
   logic [VADDR_W-1:0] lsu_raddr_index;
@@ -227,6 +235,42 @@ module fm_vector
 
   assign done_info[3] = '0;
 
+  // Groups on their way through the lane pipes, one stage bit per cycle
+  always_comb begin
+    mul_in_flight = 1'b0;
+    for (int stage = 0; stage < MUL_WRITE_DELAY; stage++) begin
+      mul_in_flight = mul_in_flight || mul_stages[stage].valid;
+    end
+    nlu_in_flight = 1'b0;
+    for (int stage = 0; stage < NLU_WRITE_DELAY; stage++) begin
+      nlu_in_flight = nlu_in_flight || nlu_stages[stage].valid;
+    end
+  end
+
+  // Load-store clock
+  //
+  // Micro-ops handed to the unit and not yet done. Every one passes the done
+  // state once, and the unit is back in its idle state with its queues, rows
+  // and shared-memory responses drained on the next clock, so it may stop then.
+  // Forced on in reset because the reset is synchronous.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lsu_pending_r <= '0;
+    end else begin
+      lsu_pending_r <= lsu_pending_r + (SB_ID_W + 1)'(uop_valid[PIPE_LSU]) -
+          (SB_ID_W + 1)'(done[4].valid);
+    end
+  end
+
+  assign lsu_clk_en = uop_valid[PIPE_LSU] || (lsu_pending_r != '0) || !i_rst_n;
+
+  fm_clock_gate u_lsu_gate (
+      .i_clk    (i_clk),
+      .i_en     (lsu_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (lsu_clk)
+  );
+
   // Load-store unit
   fm_vlsu #(
       .LANES     (LANES),
@@ -234,7 +278,7 @@ module fm_vector
       .TCDM_BYTES(TCDM_BYTES),
       .L2_BYTES  (L2_BYTES)
   ) u_lsu (
-      .i_clk           (i_clk),
+      .i_clk           (lsu_clk),
       .i_rst_n         (i_rst_n),
       .i_cluster_id    (i_cluster_id),
       .i_core_id       (i_core_id),
@@ -280,6 +324,7 @@ module fm_vector
     fm_vlane u_lane (
         .i_clk            (i_clk),
         .i_rst_n          (i_rst_n),
+        .i_test_en        (i_test_en),
         .i_alu            (alu_issue),
         .i_alu_active     (alu_active[lane]),
         .i_alu_mask       (alu_mask_bits[lane]),
@@ -290,8 +335,10 @@ module fm_vector
         .o_alu_compare    (lane_compare[lane]),
         .o_red_acc        (red_acc[lane]),
         .i_mul            (mul_issue),
+        .i_mul_in_flight  (mul_in_flight),
         .i_mul_write      (mul_write[lane]),
         .i_nlu            (nlu_issue),
+        .i_nlu_in_flight  (nlu_in_flight),
         .i_nlu_write      (nlu_write[lane]),
         .i_lsu_raddr_data (lsu_raddr_data),
         .o_lsu_data       (lsu_data[lane]),
@@ -332,6 +379,34 @@ module fm_vector
       assert property (p_w1_booked);
     end
   end
+
+  // A gated load-store unit has nothing queued, offered or arriving
+  logic lsu_writes;
+  always_comb begin
+    lsu_writes = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lsu_writes = lsu_writes || (lsu_write[lane].bits != '0);
+    end
+  end
+
+  property p_lsu_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !lsu_clk_en |-> !uop_valid[PIPE_LSU] && !query[PIPE_LSU].valid && !done[4].valid &&
+        (o_tcdm_req_valid == '0) && !o_ni_req_valid && (i_tcdm_rsp_valid == '0) &&
+        !i_ni_rsp_valid && !lsu_writes;
+  endproperty
+  assert property (p_lsu_gated_idle);
+
+  // The count stays within the scoreboard and never wraps
+  property p_lsu_pending_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n) lsu_pending_r <= (SB_ID_W + 1)'(SB_ENTRIES);
+  endproperty
+  assert property (p_lsu_pending_bounded);
+
+  property p_lsu_done_pending;
+    @(posedge i_clk) disable iff (!i_rst_n) done[4].valid |-> lsu_pending_r != '0;
+  endproperty
+  assert property (p_lsu_done_pending);
 
   // A trace record stands for a store that a port accepted in the same cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_trace_checks

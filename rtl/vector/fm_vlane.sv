@@ -5,13 +5,15 @@
 // read rows and write-port bookings are decided in front of the lanes for all
 // of them, so the lane only picks each operand from its port in the bank of
 // its word. The pipes' controllers also sit in front and drive every lane
-// alike, and the lane adds its own element enables.
+// alike, and the lane adds its own element enables. Each pipe and each bank
+// runs on its own gated clock, which only ticks while that part has work.
 module fm_vlane
   import fm_pkg::*;
   import fm_vector_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_test_en,
 
     // ALU pipe: read in the issue cycle, execute, write in the third cycle
     input pipe_issue_t       i_alu,
@@ -27,10 +29,12 @@ module fm_vlane
 
     // Multiply pipe, written MUL_WRITE_DELAY cycles after issue
     input pipe_issue_t i_mul,
+    input logic        i_mul_in_flight,
     input vrf_write_t  i_mul_write,
 
     // Non-linear unit, written NLU_WRITE_DELAY cycles after issue
     input pipe_issue_t i_nlu,
+    input logic        i_nlu_in_flight,
     input vrf_write_t  i_nlu_write,
 
     // Load-store unit
@@ -52,12 +56,21 @@ module fm_vlane
   localparam int PORTS = 5;
   localparam int SHARED = 4;
 
-  logic [31:0] bank_r[VRF_BANKS][NUM_VREGS];
   logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][31:0] port_data;
   vrf_write_t [PORTS-1:0] writes;
   vrf_write_t [VRF_BANKS-1:0] w0;
   vrf_write_t [VRF_BANKS-1:0] w1;
   logic [VRF_BANKS-1:0][SHARED-1:0] w1_select;
+
+  // Bank and pipe clocks
+  logic [VRF_BANKS-1:0] bank_clk_en;
+  logic [VRF_BANKS-1:0] bank_clk;
+  logic alu_clk_en;
+  logic alu_clk;
+  logic mul_clk_en;
+  logic mul_clk;
+  logic nlu_clk_en;
+  logic nlu_clk;
 
   // ALU pipe registers
   logic alu_valid_r;
@@ -122,25 +135,36 @@ module fm_vlane
     end
   end
 
-  // Bank writes
-  always_ff @(posedge i_clk) begin
-    for (int bank = 0; bank < VRF_BANKS; bank++) begin
+  // Banks, each clocked only in cycles in which it is written
+  for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
+    logic [31:0] rows_r[NUM_VREGS];
+
+    assign bank_clk_en[bank] = (w0[bank].bits != '0) || (w1[bank].bits != '0);
+
+    fm_clock_gate u_bank_gate (
+        .i_clk    (i_clk),
+        .i_en     (bank_clk_en[bank]),
+        .i_test_en(i_test_en),
+        .o_clk    (bank_clk[bank])
+    );
+
+    always_ff @(posedge bank_clk[bank]) begin
       for (int bit_index = 0; bit_index < 32; bit_index++) begin
         if (w0[bank].bits[bit_index]) begin
-          bank_r[bank][w0[bank].addr[VADDR_W-1:1]][bit_index] <= w0[bank].data[bit_index];
+          rows_r[w0[bank].addr[VADDR_W-1:1]][bit_index] <= w0[bank].data[bit_index];
         end
         if (w1[bank].bits[bit_index]) begin
-          bank_r[bank][w1[bank].addr[VADDR_W-1:1]][bit_index] <= w1[bank].data[bit_index];
+          rows_r[w1[bank].addr[VADDR_W-1:1]][bit_index] <= w1[bank].data[bit_index];
         end
       end
     end
-  end
 
-  // Read ports
-  for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
     for (genvar port = 0; port < VRF_READ_PORTS; port++) begin : g_port
-      assign port_data[bank][port] = bank_r[bank][i_read_row[bank][port]];
+      assign port_data[bank][port] = rows_r[i_read_row[bank][port]];
     end
+
+    // Row 0 is v0, and word w of it sits in bank w
+    assign o_v0[bank] = rows_r[0];
   end
 
   // Each operand comes from its own port in the bank of its word
@@ -156,17 +180,25 @@ module fm_vlane
   assign mul_a_word = port_data[i_mul.raddr_a[0]][READ_A];
   assign mul_b_word = port_data[i_mul.raddr_b[0]][READ_B];
   assign mul_c_word = port_data[i_mul.raddr_c[0]][READ_C];
-  assign nlu_word   = port_data[i_nlu.raddr_a[0]][READ_C];
+  assign nlu_word = port_data[i_nlu.raddr_a[0]][READ_C];
 
-  for (genvar word = 0; word < LANE_VREG_WORDS; word++) begin : g_v0
-    assign o_v0[word] = bank_r[word][0];
-  end
-
-  assign o_lsu_data  = port_data[i_lsu_raddr_data[0]][READ_STORE];
+  assign o_lsu_data = port_data[i_lsu_raddr_data[0]][READ_STORE];
   assign o_lsu_index = port_data[i_lsu_raddr_index[0]][READ_B];
 
+  // ALU clock, for an issue or a group in execute
+  //
+  // Forced on in reset because the reset is synchronous.
+  assign alu_clk_en = i_alu.valid || alu_valid_r || !i_rst_n;
+
+  fm_clock_gate u_alu_gate (
+      .i_clk    (i_clk),
+      .i_en     (alu_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (alu_clk)
+  );
+
   // ALU operands, held while the pipe is idle
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge alu_clk) begin
     if (!i_rst_n) begin
       alu_valid_r <= 1'b0;
     end else begin
@@ -174,7 +206,7 @@ module fm_vlane
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge alu_clk) begin
     if (i_alu.valid) begin
       alu_op_r <= alu_op_e'(i_alu.op);
       alu_ew_r <= i_alu.ew;
@@ -251,12 +283,12 @@ module fm_vlane
     endcase
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge alu_clk) begin
     if (alu_valid_r) alu_result_r <= alu_result;
   end
 
   // Reduction accumulators, one per element slot, 32 bits wide
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge alu_clk) begin
     if (alu_valid_r && alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM]}) begin
       red_op_e red_op;
       logic is_signed;
@@ -286,10 +318,20 @@ module fm_vlane
     end
   end
 
-  assign o_red_acc = red_acc_r;
+  assign o_red_acc  = red_acc_r;
+
+  // Multiply clock, for an issue or a group anywhere in the pipe
+  assign mul_clk_en = i_mul.valid || i_mul_in_flight || !i_rst_n;
+
+  fm_clock_gate u_mul_gate (
+      .i_clk    (i_clk),
+      .i_en     (mul_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (mul_clk)
+  );
 
   // Multiply pipe
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge mul_clk) begin
     if (!i_rst_n) begin
       mul_valid_r <= 1'b0;
     end else begin
@@ -297,7 +339,7 @@ module fm_vlane
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge mul_clk) begin
     if (i_mul.valid) begin
       mul_op_r <= mul_op_e'(i_mul.op[2:0]);
       mul_ew_r <= i_mul.ew;
@@ -308,7 +350,7 @@ module fm_vlane
   end
 
   fm_vmul u_mul (
-      .i_clk   (i_clk),
+      .i_clk   (mul_clk),
       .i_rst_n (i_rst_n),
       .i_valid (mul_valid_r),
       .i_op    (mul_op_r),
@@ -320,8 +362,18 @@ module fm_vlane
       .o_result(mul_result)
   );
 
+  // Non-linear clock, for an issue or an element anywhere in the unit
+  assign nlu_clk_en = i_nlu.valid || i_nlu_in_flight || !i_rst_n;
+
+  fm_clock_gate u_nlu_gate (
+      .i_clk    (i_clk),
+      .i_en     (nlu_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (nlu_clk)
+  );
+
   // Non-linear unit, one element per cycle
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge nlu_clk) begin
     if (!i_rst_n) begin
       nlu_valid_r <= 1'b0;
     end else begin
@@ -329,7 +381,7 @@ module fm_vlane
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  always_ff @(posedge nlu_clk) begin
     if (i_nlu.valid) begin
       logic [31:0] word;
       word = nlu_word;
@@ -346,7 +398,7 @@ module fm_vlane
   fm_nlu #(
       .TAG_W(8)
   ) u_nlu (
-      .i_clk    (i_clk),
+      .i_clk    (nlu_clk),
       .i_rst_n  (i_rst_n),
       .i_valid  (nlu_valid_r),
       .i_op     (nlu_op_r),
@@ -436,6 +488,69 @@ module fm_vlane
   assert property (p_held(alu_valid_r, alu_result_r));
   assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
   assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));
+
+  // The reduction tree reads the accumulators after the last group
+  assert property (p_held(alu_valid_r, red_acc_r));
+
+  // A gated pipe holds no valid stage and gets no issue
+  property p_alu_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) !alu_clk_en |-> !i_alu.valid && !alu_valid_r;
+  endproperty
+  assert property (p_alu_gated_idle);
+
+  property p_mul_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !mul_clk_en |-> !i_mul.valid && !mul_valid_r && !mul_result_valid;
+  endproperty
+  assert property (p_mul_gated_idle);
+
+  property p_nlu_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !nlu_clk_en |-> !i_nlu.valid && !nlu_valid_r && !nlu_result_valid;
+  endproperty
+  assert property (p_nlu_gated_idle);
+
+  // Results leave on time counted on the unit clock. A pipe clock that
+  // stopped with a group inside would hold that group back or repeat it.
+  property p_mul_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) i_mul.valid |-> ##(MUL_WRITE_DELAY) mul_result_valid;
+  endproperty
+  assert property (p_mul_on_time);
+
+  property p_mul_result_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) mul_result_valid |-> $past(
+        i_mul.valid, MUL_WRITE_DELAY
+    );
+  endproperty
+  assert property (p_mul_result_issued);
+
+  property p_nlu_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) i_nlu.valid |-> ##(NLU_WRITE_DELAY) nlu_result_valid;
+  endproperty
+  assert property (p_nlu_on_time);
+
+  property p_nlu_result_issued;
+    @(posedge i_clk) disable iff (!i_rst_n) nlu_result_valid |-> $past(
+        i_nlu.valid, NLU_WRITE_DELAY
+    );
+  endproperty
+  assert property (p_nlu_result_issued);
+
+  // A gated bank has no writer
+  for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank_gate_checks
+    logic written;
+    always_comb begin
+      written = 1'b0;
+      for (int port = 0; port < PORTS; port++) begin
+        if ((writes[port].bits != '0) && (writes[port].addr[0] == 1'(bank))) written = 1'b1;
+      end
+    end
+
+    property p_bank_gated_idle;
+      @(posedge i_clk) disable iff (!i_rst_n) !bank_clk_en[bank] |-> !written;
+    endproperty
+    assert property (p_bank_gated_idle);
+  end
 `endif
 
 endmodule

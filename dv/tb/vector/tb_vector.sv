@@ -57,6 +57,7 @@ module tb_vector;
   ) dut (
       .i_clk                 (clk),
       .i_rst_n               (rst_n),
+      .i_test_en             (1'b0),
       .i_cluster_id          (CLUSTER_ID),
       .i_core_id             (2'd2),
       .i_hart_id             (4'd6),
@@ -90,7 +91,7 @@ module tb_vector;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_peek
     for (genvar word = 0; word < VRF_WORDS; word++) begin : g_word
-      assign lane_vrf[lane][word] = dut.g_lane[lane].u_lane.bank_r[word%2][word/2];
+      assign lane_vrf[lane][word] = dut.g_lane[lane].u_lane.g_bank[word%2].rows_r[word/2];
     end
   end
 
