@@ -1667,6 +1667,84 @@ vector load-store unit's address logic. The ICG latch is transparent while
 the clock is low, so the enable has the whole cycle less the ICG setup, and
 synthesis must time it as a data path into the ICG's enable pin.
 
+Inside the vector unit, the gate of ``fm_power`` only says whether the unit
+has anything to do at all. Behind it, every lane has a gate for each of its
+pipes and for each of its two register-file banks, and the multiply and NLU
+controllers and the load-store unit have one each. A kernel that only runs
+dot products therefore clocks the multiply pipes, the load-store unit and
+the banks it writes, but no NLU. These gates are placed in ``fm_vlane`` and
+``fm_vector``, and each takes its enable from the work of its own part:
+
+.. list-table:: Gates inside ``fm_vector``
+   :header-rows: 1
+
+   * - Gate
+     - Clocks
+     - Enable
+   * - ``g_lane[l].u_lane.g_bank[b].u_bank_gate``
+     - Bank ``b`` of lane ``l``, 32 rows of 32 bits
+     - A W0 or W1 write into the bank in this cycle
+   * - ``g_lane[l].u_lane.u_alu_gate``
+     - ALU operand and result registers, reduction accumulators
+     - An ALU issue in this cycle, or a group in execute (``alu_valid_r``)
+   * - ``g_lane[l].u_lane.u_mul_gate``
+     - Multiply operand registers and ``fm_vmul``
+     - A multiply issue in this cycle, or a valid stage in the multiply
+       controller's delay line
+   * - ``g_lane[l].u_lane.u_nlu_gate``
+     - NLU operand registers and ``fm_nlu``
+     - An NLU issue in this cycle, or a valid stage in the NLU
+       controller's delay line
+   * - ``u_mul_gate``
+     - The multiply controller (``fm_vpipe``)
+     - A micro-op handed to it in this cycle, or one handed over and not
+       yet done (``mul_pending_r``)
+   * - ``u_nlu_gate``
+     - The NLU controller (``fm_vpipe``)
+     - As for the multiply controller (``nlu_pending_r``)
+   * - ``u_lsu_gate``
+     - ``fm_vlsu``
+     - As for the multiply controller (``lsu_pending_r``)
+
+Every enable except the banks' is forced on in reset, because the pipes'
+valid bits are reset synchronously. The banks hold no reset state.
+
+The lane pipes read their "work present" from the controllers. A group is
+written exactly ``MUL_WRITE_DELAY`` or ``NLU_WRITE_DELAY`` cycles after its
+issue (``p_mul_write_aligned`` and ``p_nlu_write_aligned``), so the
+controller's delay line holds a valid stage in exactly the cycles in which
+the lane's pipe does, and we spend no flop on a second copy in each lane.
+The lanes check this on the unit clock: a result must leave exactly that
+many cycles after its issue and never at another time (``p_mul_on_time``,
+``p_mul_result_issued`` and their NLU twins), which a pipe clock that
+stopped with a group inside would break.
+
+The controllers and the load-store unit count micro-ops instead, because
+their queues are inside modules we do not want to widen for this. A
+multiply or NLU micro-op always writes register groups, so its done comes
+with the write stage of its last group and nothing of it is left in the
+controller afterwards. The load-store unit reports done only once its port
+queues, response rows and outstanding shared-memory and network requests
+have drained, and it returns to idle on the clock edge that ends the done
+cycle, which the count still covers. The counts are bounded by the eight
+scoreboard entries (``p_pending_bounded``).
+
+Results that are read after a pipe stops simply hold, because their flops
+see no edge. The ALU result register is written two cycles after issue, when
+the ALU clock may already be off, the reduction tree reads the accumulators
+after the last group (``p_held`` on ``red_acc_r``), and the multiply and NLU
+results come from their last stage registers in the write cycle. The
+operand-isolation assertions stay on the unit clock and still hold. The ALU
+controller with the mask unit and the reduction tree, the sequencer with
+the scoreboard and the bank arbiter remain on the vector unit's clock.
+
+Each of these gates has an assertion that its part holds no valid stage,
+gets no issue and, for a bank, sees no write while its enable is low
+(``p_alu_gated_idle``, ``p_mul_gated_idle``, ``p_nlu_gated_idle`` and
+``p_bank_gated_idle`` in the lane, ``p_mul_gated_idle``,
+``p_nlu_gated_idle`` and ``p_lsu_gated_idle`` in ``fm_vector``). They run
+in ``make test-vector`` and in every top-level test.
+
 A core waiting on a barrier is gated when its only access in flight is the
 wait load (``o_quiet`` from the core, no posted store in its data-port
 router and its vector unit idle). The release is registered once in the

@@ -97,12 +97,19 @@ module fm_vector
   assign unused_pipe_outputs = ^{mul_active, mul_mask_bits, mul_stages, nlu_active, nlu_mask_bits,
                                  nlu_stages};
 
-  // Pipe clocks inside the lanes, and the load-store unit clock
-  logic mul_in_flight;
-  logic nlu_in_flight;
+  // Clocks of the multiply and NLU controllers, the lane pipes and the
+  // load-store unit
+  logic [SB_ID_W:0] mul_pending_r;
+  logic [SB_ID_W:0] nlu_pending_r;
   logic [SB_ID_W:0] lsu_pending_r;
+  logic mul_clk_en;
+  logic mul_clk;
+  logic nlu_clk_en;
+  logic nlu_clk;
   logic lsu_clk_en;
   logic lsu_clk;
+  logic mul_in_flight;
+  logic nlu_in_flight;
 
   logic [VADDR_W-1:0] lsu_raddr_data;
   logic [VADDR_W-1:0] lsu_raddr_index;
@@ -181,13 +188,62 @@ module fm_vector
 
   assign done_info[1] = '0;
 
+  // Controller and load-store clocks
+  //
+  // Each unit counts the micro-ops handed to it and not yet done. A multiply
+  // or NLU micro-op is done at the write stage of its last group, and the
+  // load-store unit is done once its queues, rows and responses have drained,
+  // so after that clock the unit is empty and may stop. Forced on in reset
+  // because the reset is synchronous.
+  function automatic logic [SB_ID_W:0] pending_next(logic [SB_ID_W:0] pending, logic handed,
+                                                    logic finished);
+    return pending + (SB_ID_W + 1)'(handed) - (SB_ID_W + 1)'(finished);
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mul_pending_r <= '0;
+      nlu_pending_r <= '0;
+      lsu_pending_r <= '0;
+    end else begin
+      mul_pending_r <= pending_next(mul_pending_r, uop_valid[PIPE_MUL], done[2].valid);
+      nlu_pending_r <= pending_next(nlu_pending_r, uop_valid[PIPE_NLU], done[3].valid);
+      lsu_pending_r <= pending_next(lsu_pending_r, uop_valid[PIPE_LSU], done[4].valid);
+    end
+  end
+
+  assign mul_clk_en = uop_valid[PIPE_MUL] || (mul_pending_r != '0) || !i_rst_n;
+  assign nlu_clk_en = uop_valid[PIPE_NLU] || (nlu_pending_r != '0) || !i_rst_n;
+  assign lsu_clk_en = uop_valid[PIPE_LSU] || (lsu_pending_r != '0) || !i_rst_n;
+
+  fm_clock_gate u_mul_gate (
+      .i_clk    (i_clk),
+      .i_en     (mul_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (mul_clk)
+  );
+
+  fm_clock_gate u_nlu_gate (
+      .i_clk    (i_clk),
+      .i_en     (nlu_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (nlu_clk)
+  );
+
+  fm_clock_gate u_lsu_gate (
+      .i_clk    (i_clk),
+      .i_en     (lsu_clk_en),
+      .i_test_en(i_test_en),
+      .o_clk    (lsu_clk)
+  );
+
   // Multiply pipe
   fm_vpipe #(
       .LANES      (LANES),
       .KIND       (PIPE_MUL),
       .WRITE_DELAY(MUL_WRITE_DELAY)
   ) u_mul (
-      .i_clk         (i_clk),
+      .i_clk         (mul_clk),
       .i_rst_n       (i_rst_n),
       .i_uop_valid   (uop_valid[PIPE_MUL]),
       .i_uop         (uop),
@@ -214,7 +270,7 @@ module fm_vector
       .KIND       (PIPE_NLU),
       .WRITE_DELAY(NLU_WRITE_DELAY)
   ) u_nlu (
-      .i_clk         (i_clk),
+      .i_clk         (nlu_clk),
       .i_rst_n       (i_rst_n),
       .i_uop_valid   (uop_valid[PIPE_NLU]),
       .i_uop         (uop),
@@ -246,30 +302,6 @@ module fm_vector
       nlu_in_flight = nlu_in_flight || nlu_stages[stage].valid;
     end
   end
-
-  // Load-store clock
-  //
-  // Micro-ops handed to the unit and not yet done. Every one passes the done
-  // state once, and the unit is back in its idle state with its queues, rows
-  // and shared-memory responses drained on the next clock, so it may stop then.
-  // Forced on in reset because the reset is synchronous.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lsu_pending_r <= '0;
-    end else begin
-      lsu_pending_r <= lsu_pending_r + (SB_ID_W + 1)'(uop_valid[PIPE_LSU]) -
-          (SB_ID_W + 1)'(done[4].valid);
-    end
-  end
-
-  assign lsu_clk_en = uop_valid[PIPE_LSU] || (lsu_pending_r != '0) || !i_rst_n;
-
-  fm_clock_gate u_lsu_gate (
-      .i_clk    (i_clk),
-      .i_en     (lsu_clk_en),
-      .i_test_en(i_test_en),
-      .o_clk    (lsu_clk)
-  );
 
   // Load-store unit
   fm_vlsu #(
@@ -380,6 +412,23 @@ module fm_vector
     end
   end
 
+  // A gated controller has no micro-op, query, group in flight or event
+  property p_mul_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !mul_clk_en |-> !uop_valid[PIPE_MUL] && !query[PIPE_MUL].valid && !mul_issue.valid &&
+        !mul_in_flight && !read_update[PIPE_MUL].valid && !mask_read[PIPE_MUL].valid &&
+        !write_update[PIPE_MUL].valid && !done[2].valid;
+  endproperty
+  assert property (p_mul_gated_idle);
+
+  property p_nlu_gated_idle;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !nlu_clk_en |-> !uop_valid[PIPE_NLU] && !query[PIPE_NLU].valid && !nlu_issue.valid &&
+        !nlu_in_flight && !read_update[PIPE_NLU].valid && !mask_read[PIPE_NLU].valid &&
+        !write_update[PIPE_NLU].valid && !done[3].valid;
+  endproperty
+  assert property (p_nlu_gated_idle);
+
   // A gated load-store unit has nothing queued, offered or arriving
   logic lsu_writes;
   always_comb begin
@@ -397,16 +446,21 @@ module fm_vector
   endproperty
   assert property (p_lsu_gated_idle);
 
-  // The count stays within the scoreboard and never wraps
-  property p_lsu_pending_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) lsu_pending_r <= (SB_ID_W + 1)'(SB_ENTRIES);
+  // The counts stay within the scoreboard and never wrap
+  property p_pending_bounded;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (mul_pending_r <= (SB_ID_W + 1)'(SB_ENTRIES)) &&
+        (nlu_pending_r <= (SB_ID_W + 1)'(SB_ENTRIES)) &&
+        (lsu_pending_r <= (SB_ID_W + 1)'(SB_ENTRIES));
   endproperty
-  assert property (p_lsu_pending_bounded);
+  assert property (p_pending_bounded);
 
-  property p_lsu_done_pending;
-    @(posedge i_clk) disable iff (!i_rst_n) done[4].valid |-> lsu_pending_r != '0;
+  property p_done_pending;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (!done[2].valid || (mul_pending_r != '0)) && (!done[3].valid || (nlu_pending_r != '0)) &&
+        (!done[4].valid || (lsu_pending_r != '0));
   endproperty
-  assert property (p_lsu_done_pending);
+  assert property (p_done_pending);
 
   // A trace record stands for a store that a port accepted in the same cycle
   for (genvar lane = 0; lane < LANES; lane++) begin : g_trace_checks
