@@ -1760,7 +1760,10 @@ cluster's 200,577 flop bits are gated (``gating_barrier``). The remaining
 6,224 bits are the NI, the EBP, ``fm_power`` and the cluster reset. The
 small build reaches 92.1% of 76,657, because its always-on part is almost
 as large while its vector units are half the size, and the test only
-reports that figure.
+reports that figure. The gates inside the vector units sit below the vector
+unit's own gate, which is shut at a barrier, so they leave this figure as it
+is. They gate a running vector unit's idle pipes and unwritten banks
+instead.
 WFI, a halted hart and a core that has not started are gated the same way
 and woken by an interrupt, a debug request or ``FETCH_EN``.
 
@@ -1782,7 +1785,11 @@ the gates that did not rise. The bits per gate come from
 (``syn/gating_bits.py``). The table carries a hash of the cluster's RTL,
 ``make test-gating-table`` fails when it is stale, and the test fails when
 a gate of the design has no row, a row has no gate, or any flop bit is on
-neither a gate nor ``i_clk``.
+neither a gate nor ``i_clk``. Nested gates need nothing special, because
+every gate has its own row and a gate below a shut one does not rise either.
+Any top-level test run with ``+gate_ticks`` also prints each gate's count of
+rising edges at the end, for example to see in how many cycles of a kernel
+the NLUs ran.
 
 Protocol models
 ---------------
