@@ -1667,8 +1667,8 @@ vector load-store unit's address logic. The ICG latch is transparent while
 the clock is low, so the enable has the whole cycle less the ICG setup, and
 synthesis must time it as a data path into the ICG's enable pin.
 
-Inside the vector unit, the gate of ``fm_power`` only says whether the unit
-has anything to do at all. Behind it, every lane has a gate for each of its
+The vector unit's gate in ``fm_cluster`` only says whether the unit has
+anything to do at all. Behind it, every lane has a gate for each of its
 pipes and for each of its two register-file banks, and the multiply and NLU
 controllers and the load-store unit have one each. A kernel that only runs
 dot products therefore clocks the multiply pipes, the load-store unit and
@@ -1707,7 +1707,11 @@ the banks it writes, but no NLU. These gates are placed in ``fm_vlane`` and
      - As for the multiply controller (``lsu_pending_r``)
 
 Every enable except the banks' is forced on in reset, because the pipes'
-valid bits are reset synchronously. The banks hold no reset state.
+valid bits are reset synchronously. The banks hold no reset state. A lane
+pipe's enable carries the pipe's issue signal, which comes late (after the
+scoreboard and bank checks) and is already the load enable of the operand
+registers, so the gate adds one OR and the ICG setup to that path. The bank
+enables come from registered write stages and are short.
 
 The lane pipes read their "work present" from the controllers. A group is
 written exactly ``MUL_WRITE_DELAY`` or ``NLU_WRITE_DELAY`` cycles after its
@@ -1720,7 +1724,7 @@ many cycles after its issue and never at another time (``p_mul_on_time``,
 stopped with a group inside would break.
 
 The controllers and the load-store unit count micro-ops instead, because
-their queues are inside modules we do not want to widen for this. A
+their queues and state machines have no busy output. A
 multiply or NLU micro-op always writes register groups, so its done comes
 with the write stage of its last group and nothing of it is left in the
 controller afterwards. The load-store unit reports done only once its port
@@ -1730,8 +1734,8 @@ cycle, which the count still covers. The counts are bounded by the eight
 scoreboard entries (``p_pending_bounded``).
 
 Results that are read after a pipe stops simply hold, because their flops
-see no edge. The ALU result register is written two cycles after issue, when
-the ALU clock may already be off, the reduction tree reads the accumulators
+see no edge. The ALU result register is read by the write two cycles after
+issue, when the ALU clock may already be off, the reduction tree reads the accumulators
 after the last group (``p_held`` on ``red_acc_r``), and the multiply and NLU
 results come from their last stage registers in the write cycle. The
 operand-isolation assertions stay on the unit clock and still hold. The ALU
