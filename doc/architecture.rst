@@ -1760,9 +1760,9 @@ arriver itself issues after its own wait load, four cycles after its
 arrival on both builds (``barrier_release`` in ``make test-top``).
 
 With every core of a large-build cluster waiting at a barrier, 96.9% of the
-cluster's 200,577 flop bits are gated (``gating_barrier``). The remaining
+cluster's 200,837 flop bits are gated (``gating_barrier``). The remaining
 6,224 bits are the NI, the EBP, ``fm_power`` and the cluster reset. The
-small build reaches 92.1% of 76,657, because its always-on part is almost
+small build reaches 92.1% of 76,877, because its always-on part is almost
 as large while its vector units are half the size, and the test only
 reports that figure. The gates inside the vector units sit below the vector
 unit's own gate, which is shut at a barrier, so they leave this figure as it
