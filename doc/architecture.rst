@@ -1667,6 +1667,88 @@ vector load-store unit's address logic. The ICG latch is transparent while
 the clock is low, so the enable has the whole cycle less the ICG setup, and
 synthesis must time it as a data path into the ICG's enable pin.
 
+The vector unit's gate in ``fm_cluster`` only says whether the unit has
+anything to do at all. Behind it, every lane has a gate for each of its
+pipes and for each of its two register-file banks, and the multiply and NLU
+controllers and the load-store unit have one each. A kernel that only runs
+dot products therefore clocks the multiply pipes, the load-store unit and
+the banks it writes, but no NLU. These gates are placed in ``fm_vlane`` and
+``fm_vector``, and each takes its enable from the work of its own part:
+
+.. list-table:: Gates inside ``fm_vector``
+   :header-rows: 1
+
+   * - Gate
+     - Clocks
+     - Enable
+   * - ``g_lane[l].u_lane.g_bank[b].u_bank_gate``
+     - Bank ``b`` of lane ``l``, 32 rows of 32 bits
+     - A W0 or W1 write into the bank in this cycle
+   * - ``g_lane[l].u_lane.u_alu_gate``
+     - ALU operand and result registers, reduction accumulators
+     - An ALU issue in this cycle, or a group in execute (``alu_valid_r``)
+   * - ``g_lane[l].u_lane.u_mul_gate``
+     - Multiply operand registers and ``fm_vmul``
+     - A multiply issue in this cycle, or a valid stage in the multiply
+       controller's delay line
+   * - ``g_lane[l].u_lane.u_nlu_gate``
+     - NLU operand registers and ``fm_nlu``
+     - An NLU issue in this cycle, or a valid stage in the NLU
+       controller's delay line
+   * - ``u_mul_gate``
+     - The multiply controller (``fm_vpipe``)
+     - A micro-op handed to it in this cycle, or one handed over and not
+       yet done (``mul_pending_r``)
+   * - ``u_nlu_gate``
+     - The NLU controller (``fm_vpipe``)
+     - As for the multiply controller (``nlu_pending_r``)
+   * - ``u_lsu_gate``
+     - ``fm_vlsu``
+     - As for the multiply controller (``lsu_pending_r``)
+
+Every enable except the banks' is forced on in reset, because the pipes'
+valid bits are reset synchronously. The banks hold no reset state. A lane
+pipe's enable carries the pipe's issue signal, which comes late (after the
+scoreboard and bank checks) and is already the load enable of the operand
+registers, so the gate adds one OR and the ICG setup to that path. The bank
+enables come from registered write stages and are short.
+
+The lane pipes read their "work present" from the controllers. A group is
+written exactly ``MUL_WRITE_DELAY`` or ``NLU_WRITE_DELAY`` cycles after its
+issue (``p_mul_write_aligned`` and ``p_nlu_write_aligned``), so the
+controller's delay line holds a valid stage in exactly the cycles in which
+the lane's pipe does, and we spend no flop on a second copy in each lane.
+The lanes check this on the unit clock: a result must leave exactly that
+many cycles after its issue and never at another time (``p_mul_on_time``,
+``p_mul_result_issued`` and their NLU twins), which a pipe clock that
+stopped with a group inside would break.
+
+The controllers and the load-store unit count micro-ops instead, because
+their queues and state machines have no busy output. A
+multiply or NLU micro-op always writes register groups, so its done comes
+with the write stage of its last group and nothing of it is left in the
+controller afterwards. The load-store unit reports done only once its port
+queues, response rows and outstanding shared-memory and network requests
+have drained, and it returns to idle on the clock edge that ends the done
+cycle, which the count still covers. The counts are bounded by the eight
+scoreboard entries (``p_pending_bounded``).
+
+Results that are read after a pipe stops simply hold, because their flops
+see no edge. The ALU result register is read by the write two cycles after
+issue, when the ALU clock may already be off, the reduction tree reads the accumulators
+after the last group (``p_held`` on ``red_acc_r``), and the multiply and NLU
+results come from their last stage registers in the write cycle. The
+operand-isolation assertions stay on the unit clock and still hold. The ALU
+controller with the mask unit and the reduction tree, the sequencer with
+the scoreboard and the bank arbiter remain on the vector unit's clock.
+
+Each of these gates has an assertion that its part holds no valid stage,
+gets no issue and, for a bank, sees no write while its enable is low
+(``p_alu_gated_idle``, ``p_mul_gated_idle``, ``p_nlu_gated_idle`` and
+``p_bank_gated_idle`` in the lane, ``p_mul_gated_idle``,
+``p_nlu_gated_idle`` and ``p_lsu_gated_idle`` in ``fm_vector``). They run
+in ``make test-vector`` and in every top-level test.
+
 A core waiting on a barrier is gated when its only access in flight is the
 wait load (``o_quiet`` from the core, no posted store in its data-port
 router and its vector unit idle). The release is registered once in the
@@ -1678,11 +1760,14 @@ arriver itself issues after its own wait load, four cycles after its
 arrival on both builds (``barrier_release`` in ``make test-top``).
 
 With every core of a large-build cluster waiting at a barrier, 96.9% of the
-cluster's 200,577 flop bits are gated (``gating_barrier``). The remaining
+cluster's 200,837 flop bits are gated (``gating_barrier``). The remaining
 6,224 bits are the NI, the EBP, ``fm_power`` and the cluster reset. The
-small build reaches 92.1% of 76,657, because its always-on part is almost
+small build reaches 92.1% of 76,877, because its always-on part is almost
 as large while its vector units are half the size, and the test only
-reports that figure.
+reports that figure. The gates inside the vector units sit below the vector
+unit's own gate, which is shut at a barrier, so they leave this figure as it
+is. They gate a running vector unit's idle pipes and unwritten banks
+instead.
 WFI, a halted hart and a core that has not started are gated the same way
 and woken by an interrupt, a debug request or ``FETCH_EN``.
 
@@ -1704,7 +1789,11 @@ the gates that did not rise. The bits per gate come from
 (``syn/gating_bits.py``). The table carries a hash of the cluster's RTL,
 ``make test-gating-table`` fails when it is stale, and the test fails when
 a gate of the design has no row, a row has no gate, or any flop bit is on
-neither a gate nor ``i_clk``.
+neither a gate nor ``i_clk``. Nested gates need nothing special, because
+every gate has its own row and a gate below a shut one does not rise either.
+Any top-level test run with ``+gate_ticks`` also prints each gate's count of
+rising edges at the end, for example to see in how many cycles of a kernel
+the NLUs ran.
 
 Protocol models
 ---------------
