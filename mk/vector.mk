@@ -26,21 +26,35 @@ $(VECTOR_BUILD)/$(1)/Vtb_vector: $(VECTOR_SOURCES) $(VECTOR_MODEL) rtl/vector/ve
 endef
 $(foreach config,$(VECTOR_CONFIGS),$(eval $(call vector_build,$(config))))
 
-# Each seed also randomizes every flop at time zero
+# Each seed also randomizes every flop at time zero. A failing check that
+# names itself "(check NAME)" is a known issue when dv/tests/known_failures.txt
+# has the line "vector CONFIG NAME reason". Known failures are counted as
+# failures but do not fail the target, as for the top-level tests.
+VECTOR_KNOWN_FAILURES := dv/tests/known_failures.txt
+
 test-vector: $(foreach config,$(VECTOR_CONFIGS),$(VECTOR_BUILD)/$(config)/Vtb_vector)
-	@passed=0; failed=0; status=0; \
+	@passed=0; failed=0; known=0; status=0; \
 	for config in $(VECTOR_CONFIGS); do \
 	  for seed in $(VECTOR_SEEDS); do \
 	    log=$(VECTOR_BUILD)/$$config/seed$$seed.log; \
 	    $(VECTOR_BUILD)/$$config/Vtb_vector +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	      +verilator+seed+$$seed > $$log 2>&1; run_status=$$?; \
 	    line=$$(grep -E '^vector: [0-9]+ passed' $$log | tail -1); \
 	    if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
-	    grep -E 'FAIL|Assertion|rate|softmax row' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
+	    grep -E 'FAIL|Assertion|rate|softmax row|requantize' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
+	    run_failed=$$(echo "$$line" | awk '{print $$4 + 0}'); \
+	    run_known=0; \
+	    for name in $$(sed -nE 's/^FAIL .*\(check ([a-z0-9_]+)\)$$/\1/p' $$log); do \
+	      if grep -qE "^vector $$config $$name( |$$)" $(VECTOR_KNOWN_FAILURES); then \
+	        run_known=$$((run_known + 1)); fi; \
+	    done; \
+	    if [ $$run_status -ne 0 ] && [ $$run_failed -ne $$run_known -o $$run_known -eq 0 ]; then status=1; fi; \
 	    passed=$$((passed + $$(echo "$$line" | awk '{print $$2 + 0}'))); \
-	    failed=$$((failed + $$(echo "$$line" | awk '{print $$4 + 0}'))); \
+	    failed=$$((failed + run_failed)); \
+	    known=$$((known + run_known)); \
 	  done; \
 	done; \
-	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	if [ $$status -ne 0 ] && [ $$failed -eq $$known ]; then failed=$$((failed + 1)); fi; \
 	echo "vector: $$passed passed, $$failed failed"; \
-	[ $$failed -eq 0 ]
+	if [ $$known -ne 0 ]; then echo "vector: $$known of the failures are known issues in $(VECTOR_KNOWN_FAILURES)"; fi; \
+	[ $$failed -eq $$known ]

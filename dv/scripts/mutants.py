@@ -208,12 +208,15 @@ def run_one(row, build, make="make"):
             return "survived"
 
         # Only a test that ran and counted a failure kills. A build error
-        # ends without the closing line.
+        # ends without the closing line, and failures that the suite lists as
+        # known issues were there before the mutant.
         name = row["test"][len("test-"):]
         with open(log, errors="replace") as handle:
-            closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", handle.read(),
-                                 re.MULTILINE)
-        if closing and int(closing[-1]) > 0:
+            text = handle.read()
+        closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", text, re.MULTILINE)
+        known = re.findall(r"^" + re.escape(name) + r": (\d+) of the failures are known issues", text,
+                           re.MULTILINE)
+        if closing and int(closing[-1]) > (int(known[-1]) if known else 0):
             return "killed"
         return "ended without a test result"
     finally:

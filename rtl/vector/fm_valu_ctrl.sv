@@ -2,9 +2,10 @@
 //
 // Element-wise operations go straight through the group sequencer. Compares
 // hand their per-element bits to the mask unit here, which packs them into
-// the one destination word they belong to and writes it in the third cycle.
-// Reductions accumulate in the lanes and are launched into the tree after
-// their last group; vmv.x.s, vcpop.m and vfirst.m return a scalar.
+// the one destination word they belong to, queues the word and writes it in
+// the first cycle that W1 of its bank is free. Reductions accumulate in the
+// lanes and are launched into the tree after their last group; vmv.x.s,
+// vcpop.m and vfirst.m return a scalar.
 module fm_valu_ctrl
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -19,6 +20,9 @@ module fm_valu_ctrl
     output logic o_uop_ready,
 
     input logic [LANES-1:0][LANE_VREG_WORDS-1:0][31:0] i_v0,
+
+    // W1 bookings of the current cycle
+    input logic [VRF_BANKS-1:0] i_w1_booked,
 
     output sb_query_t        o_query,
     input  logic             i_hazard,
@@ -47,8 +51,12 @@ module fm_valu_ctrl
   pipe_stage_t [ALU_WRITE_DELAY-1:0] stages;
   pipe_stage_t execute;
   pipe_stage_t writeback;
+  pipe_stage_t write_stage;
   vrf_write_t [LANES-1:0] group_write;
   sb_event_t pipe_done;
+  logic mask_hold;
+  logic scalar_op;
+  logic scalar_hold;
 
   fm_vpipe #(
       .LANES      (LANES),
@@ -62,7 +70,7 @@ module fm_valu_ctrl
       .o_uop_ready   (o_uop_ready),
       .i_v0          (i_v0),
       .o_query       (o_query),
-      .i_hazard      (i_hazard),
+      .i_hazard      (i_hazard || mask_hold || scalar_hold),
       .o_read_update (o_read_update),
       .o_mask_read   (o_mask_read),
       .o_write_update(o_write_update),
@@ -74,61 +82,126 @@ module fm_valu_ctrl
       .o_write       (group_write)
   );
 
-  assign execute   = stages[0];
+  assign execute = stages[0];
   assign writeback = stages[1];
+  assign write_stage = stages[ALU_WRITE_DELAY-1];
 
   // Mask unit: pack compare bits of one group into their destination word
-  logic mask_write_r;
-  logic [$clog2(LANES+1)-1:0] mask_lane_r;
-  logic [VADDR_W-1:0] mask_addr_r;
-  logic [31:0] mask_data_r;
-  logic [31:0] mask_bits_r;
+  mask_word_t packed_word;
+  mask_word_t assembly_r;
+  mask_word_t head_word;
+  logic assembly_valid_r;
+  logic mask_group;
+  logic same_word;
+  logic flush;
+  logic mask_push;
+  logic mask_ready;
+  logic mask_valid;
+  logic mask_write;
+  logic group_write_now;
+  logic stage_done;
+  logic [$clog2(MASK_WORDS+1)-1:0] mask_count;
+
+  assign mask_group = execute.valid && (execute.dest_kind == DEST_MASK);
+
+  always_comb begin
+    logic [15:0] values;
+    logic [15:0] enables;
+    int per_word;
+    logic [9:0] first_element;
+    logic [4:0] offset;
+    logic [4:0] word;
+    per_word = (execute.ew == EW_8) ? 4 : (execute.ew == EW_16) ? 2 : 1;
+    values   = '0;
+    enables  = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int slot = 0; slot < 4; slot++) begin
+        if (slot < per_word) begin
+          values[lane*per_word+slot]  = i_lane_compare[lane][slot];
+          enables[lane*per_word+slot] = execute.bits[lane][32/per_word*slot];
+        end
+      end
+    end
+    first_element = 10'(execute.group) * 10'(LANES * per_word);
+    offset = first_element[4:0];
+    word = first_element[9:5];
+    packed_word.lane = ($clog2(MAX_LANES))'(word % 5'(LANES));
+    packed_word.addr = VADDR_W'({execute.vd, 1'b0}) + VADDR_W'(word / 5'(LANES));
+    packed_word.data = 32'(values) << offset;
+    packed_word.bits = 32'(enables) << offset;
+    packed_word.last = execute.last;
+    packed_word.id = execute.id;
+  end
+
+  // Groups of one word are merged, and a word moves on to the queue when the
+  // next group belongs to another word or the compare has ended
+  assign same_word = assembly_valid_r && !assembly_r.last &&
+      (assembly_r.addr == packed_word.addr) && (assembly_r.lane == packed_word.lane);
+  assign flush = assembly_valid_r && (assembly_r.last || (mask_group && !same_word));
+  assign mask_push = flush && mask_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mask_write_r <= 1'b0;
-    end else begin
-      mask_write_r <= execute.valid && (execute.dest_kind == DEST_MASK);
+      assembly_valid_r <= 1'b0;
+    end else if (mask_group) begin
+      assembly_valid_r <= 1'b1;
+    end else if (mask_push) begin
+      assembly_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (execute.valid && execute.dest_kind == DEST_MASK) begin
-      logic [15:0] values;
-      logic [15:0] enables;
-      int per_word;
-      logic [9:0] first_element;
-      logic [4:0] offset;
-      logic [4:0] word;
-      per_word = (execute.ew == EW_8) ? 4 : (execute.ew == EW_16) ? 2 : 1;
-      values   = '0;
-      enables  = '0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int slot = 0; slot < 4; slot++) begin
-          if (slot < per_word) begin
-            values[lane*per_word+slot]  = i_lane_compare[lane][slot];
-            enables[lane*per_word+slot] = execute.bits[lane][32/per_word*slot];
-          end
-        end
-      end
-      first_element = 10'(execute.group) * 10'(LANES * per_word);
-      offset = first_element[4:0];
-      word = first_element[9:5];
-      mask_lane_r <= ($clog2(LANES + 1))'(word % 5'(LANES));
-      mask_addr_r <= VADDR_W'({execute.vd, 1'b0}) + VADDR_W'(word / 5'(LANES));
-      mask_data_r <= 32'(values) << offset;
-      mask_bits_r <= 32'(enables) << offset;
+    if (mask_group && same_word) begin
+      assembly_r.data <= assembly_r.data | packed_word.data;
+      assembly_r.bits <= assembly_r.bits | packed_word.bits;
+      assembly_r.last <= packed_word.last;
+    end else if (mask_group) begin
+      assembly_r <= packed_word;
     end
   end
 
+  fm_fifo #(
+      .T    (mask_word_t),
+      .DEPTH(MASK_WORDS)
+  ) u_mask_words (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(mask_push),
+      .o_ready(mask_ready),
+      .i_data (assembly_r),
+      .o_valid(mask_valid),
+      .i_ready(mask_write),
+      .o_data (head_word),
+      .o_count(mask_count)
+  );
+
+  // A group issued now may push a word next cycle, so a slot must be left
+  // after the push of this cycle
+  assign mask_hold = (32'(mask_count) + 32'(mask_push)) >= MASK_WORDS;
+
+  // A scalar result completes at writeback, one stage before the write stage.
+  // It must not issue right behind a last group that completes at the write
+  // stage, because both would then report in the same cycle.
+  assign scalar_op = alu_op_e'(o_issue.op) inside {ALU_CPOP, ALU_FIRST, ALU_MVXS};
+  assign scalar_hold = scalar_op && (execute.valid || execute.marker) && execute.last &&
+      ((execute.dest_kind inside {DEST_GROUPS, DEST_NONE}) ||
+       (execute.marker && execute.dest_kind == DEST_REDUCE) ||
+       (execute.marker && execute.dest_kind == DEST_MASK));
+
+  // The word shares the lanes' ALU write with the group writes and its
+  // completion shares o_done, so it also waits for a cycle without either
+  assign group_write_now = write_stage.valid && (write_stage.dest_kind == DEST_GROUPS);
+  assign mask_write = mask_valid && !i_w1_booked[head_word.addr[0]] && !group_write_now &&
+      !(head_word.last && stage_done);
+
   always_comb begin
     o_write = group_write;
-    o_write_mask = mask_write_r;
-    if (mask_write_r) begin
+    o_write_mask = mask_write;
+    if (mask_write) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        o_write[lane].addr = mask_addr_r;
-        o_write[lane].data = mask_data_r;
-        o_write[lane].bits = (mask_lane_r == ($clog2(LANES + 1))'(lane)) ? mask_bits_r : '0;
+        o_write[lane].addr = head_word.addr;
+        o_write[lane].data = head_word.data;
+        o_write[lane].bits = (head_word.lane == ($clog2(MAX_LANES))'(lane)) ? head_word.bits : '0;
       end
     end
   end
@@ -254,36 +327,59 @@ module fm_valu_ctrl
     end
   end
 
-  // Completions: element-wise from the sequencer, scalar results here, reductions from the tree
+  // Completions: element-wise and empty reductions from the write stage,
+  // scalar results from writeback, compares from the mask unit and
+  // reductions from the tree
   always_comb begin
     o_done = pipe_done;
     o_done_info = '0;
-    if ((writeback.valid || writeback.marker) && writeback.last) begin
-      if (writeback.dest_kind == DEST_SCALAR) begin
-        o_done.valid = 1'b1;
-        o_done.id = writeback.id;
-        o_done_info.result = scalar_result;
-      end else if (writeback.dest_kind == DEST_REDUCE && writeback.marker) begin
-        o_done.valid = 1'b1;
-        o_done.id = writeback.id;
-      end
+    if (write_stage.valid && write_stage.dest_kind == DEST_MASK) o_done.valid = 1'b0;
+    if (write_stage.marker && write_stage.last && write_stage.dest_kind == DEST_REDUCE) begin
+      o_done.valid = 1'b1;
+      o_done.id = write_stage.id;
+    end
+    if ((writeback.valid || writeback.marker) && writeback.last &&
+        writeback.dest_kind == DEST_SCALAR) begin
+      o_done.valid = 1'b1;
+      o_done.id = writeback.id;
+      o_done_info.result = scalar_result;
+    end
+    stage_done = o_done.valid;
+    if (mask_write && head_word.last) begin
+      o_done.valid = 1'b1;
+      o_done.id = head_word.id;
     end
     o_reduce_done.valid = tree_valid;
     o_reduce_done.id = tree_id;
   end
 
-  // Lanes other than 0 only matter for their A operand
+  // Lanes other than 0 only matter for their A operand, and the write stage
+  // only for its completion
   logic unused_lanes;
-  assign unused_lanes = ^{i_lane_b[LANES-1:1], execute.marker, execute.last, execute.group_done,
-                          execute.id, execute.op, execute.waddr, writeback.group_done,
-                          writeback.waddr, writeback.bits};
+  assign unused_lanes = ^{i_lane_b[LANES-1:1], execute.group_done, execute.op,
+                          execute.waddr, writeback.group_done, writeback.waddr, writeback.bits,
+                          write_stage.first, write_stage.group_done, write_stage.op,
+                          write_stage.ew, write_stage.vd, write_stage.group, write_stage.waddr,
+                          write_stage.bits};
 
 `ifndef SYNTHESIS
   // Compare bits of one group land in exactly one lane
   property p_mask_write_one_lane;
-    @(posedge i_clk) disable iff (!i_rst_n) mask_write_r |-> int'(mask_lane_r) < LANES;
+    @(posedge i_clk) disable iff (!i_rst_n) mask_write |-> int'(head_word.lane) < LANES;
   endproperty
   assert property (p_mask_write_one_lane);
+
+  // The hold keeps a slot for every compare group in flight
+  property p_mask_push_room;
+    @(posedge i_clk) disable iff (!i_rst_n) mask_group && flush |-> mask_ready;
+  endproperty
+  assert property (p_mask_push_room);
+
+  // A mask word is written only in a cycle that no pipe booked for its bank
+  property p_mask_write_free;
+    @(posedge i_clk) disable iff (!i_rst_n) mask_write |-> !i_w1_booked[head_word.addr[0]];
+  endproperty
+  assert property (p_mask_write_free);
 
   // The tree result always has a reduction waiting for it
   property p_tree_result_expected;

@@ -26,7 +26,7 @@ module fm_vbank_arbiter
     output logic [VRF_BANKS-1:0] o_w1_booked
 );
 
-  localparam int TREE_WRITE_DELAY = ALU_WRITE_DELAY + $clog2(4 * LANES) + 2;
+  localparam int TREE_WRITE_DELAY = REDUCE_LAUNCH_DELAY + $clog2(4 * LANES) + 2;
   localparam int MAX_DELAY = (TREE_WRITE_DELAY > NLU_WRITE_DELAY) ? TREE_WRITE_DELAY :
                                                                      NLU_WRITE_DELAY;
   localparam int PIPES = 4;

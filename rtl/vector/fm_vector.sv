@@ -151,6 +151,7 @@ module fm_vector
       .i_uop         (uop),
       .o_uop_ready   (uop_ready[PIPE_ALU]),
       .i_v0          (v0),
+      .i_w1_booked   (w1_booked),
       .o_query       (query[PIPE_ALU]),
       .i_hazard      (hazard[PIPE_ALU]),
       .o_read_update (read_update[PIPE_ALU]),
@@ -316,12 +317,13 @@ module fm_vector
   endproperty
   assert property (p_idle_exact);
 
-  // An arithmetic write reaches a bank only in a cycle that was booked for it
+  // An arithmetic write reaches a bank only in a cycle that was booked for it.
+  // Mask words go in unbooked cycles, which the ALU controller checks.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_booking_checks
     for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
       logic arithmetic_write;
       assign arithmetic_write =
-          ((alu_write[lane].bits != '0) && (alu_write[lane].addr[0] == 1'(bank))) ||
+          ((alu_write[lane].bits != '0) && !alu_write_mask && (alu_write[lane].addr[0] == 1'(bank))) ||
           ((mul_write[lane].bits != '0) && (mul_write[lane].addr[0] == 1'(bank))) ||
           ((nlu_write[lane].bits != '0) && (nlu_write[lane].addr[0] == 1'(bank))) ||
           ((lane == 0) && (alu_scalar_write.bits != '0) && (alu_scalar_write.addr[0] == 1'(bank)));

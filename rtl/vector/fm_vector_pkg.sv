@@ -20,14 +20,19 @@ package fm_vector_pkg;
   localparam int MAX_GROUPS = 8 * LANE_VREG_WORDS;
   localparam int GROUP_W = $clog2(MAX_GROUPS + 1);
 
-  localparam int SB_ENTRIES = 8;
+  localparam int SB_ENTRIES = 12;
   localparam int SB_ID_W = $clog2(SB_ENTRIES);
 
-  // Cycles from group issue to the register-file write of that group
-  localparam int ALU_WRITE_DELAY = 2;
+  // Cycles from group issue to the register-file write of that group. The
+  // three delays are all odd so that two streaming pipes in opposite banks
+  // also write W1 in opposite banks. The ALU has a spare stage for that.
+  localparam int ALU_WRITE_DELAY = 3;
   localparam int MUL_STAGES = 7;
   localparam int MUL_WRITE_DELAY = MUL_STAGES;
   localparam int NLU_WRITE_DELAY = NLU_LATENCY + 1;
+
+  // Cycles from the last group of a reduction to its launch into the tree
+  localparam int REDUCE_LAUNCH_DELAY = 2;
 
   // Trap causes reported on o_vdone
   localparam logic [3:0] CAUSE_LOAD_MISALIGNED = 4'd4;
@@ -242,6 +247,18 @@ package fm_vector_pkg;
     logic [VADDR_W-1:0] addr;
     logic [31:0]        data;
   } vrf_write_t;
+
+  // Compare bits of one group, packed into their mask word, on the way to W1
+  localparam int MASK_WORDS = 4;
+
+  typedef struct packed {
+    logic [$clog2(MAX_LANES)-1:0] lane;
+    logic [VADDR_W-1:0]           addr;
+    logic [31:0]                  data;
+    logic [31:0]                  bits;
+    logic                         last;
+    logic [SB_ID_W-1:0]           id;
+  } mask_word_t;
 
   // Reduction operator of the accumulators and the tree
   typedef enum logic [2:0] {

@@ -13,7 +13,7 @@ module fm_vlane
     input logic i_clk,
     input logic i_rst_n,
 
-    // ALU pipe: read in the issue cycle, execute, write in the third cycle
+    // ALU pipe: read in the issue cycle, execute, write ALU_WRITE_DELAY cycles after issue
     input pipe_issue_t       i_alu,
     input logic        [3:0] i_alu_active,
     input logic        [3:0] i_alu_mask,
@@ -70,6 +70,8 @@ module fm_vlane
   logic [3:0] alu_mask_r;
   logic [31:0] alu_result_r;
   logic [31:0] alu_result;
+  logic alu_result_valid_r;
+  logic [31:0] alu_write_data_r;
   logic [3:0][31:0] red_acc_r;
 
   // Multiply pipe operand registers
@@ -95,7 +97,7 @@ module fm_vlane
   // Register-file writes
   always_comb begin
     writes[0] = i_alu_write;
-    if (!i_alu_write_mask) writes[0].data = alu_result_r;
+    if (!i_alu_write_mask) writes[0].data = alu_write_data_r;
     writes[1] = i_mul_write;
     writes[1].data = mul_result;
     writes[2] = i_nlu_write;
@@ -253,6 +255,19 @@ module fm_vlane
 
   always_ff @(posedge i_clk) begin
     if (alu_valid_r) alu_result_r <= alu_result;
+  end
+
+  // Spare stage, so that the ALU write delay has the parity of the other pipes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alu_result_valid_r <= 1'b0;
+    end else begin
+      alu_result_valid_r <= alu_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alu_result_valid_r) alu_write_data_r <= alu_result_r;
   end
 
   // Reduction accumulators, one per element slot, 32 bits wide
@@ -434,6 +449,7 @@ module fm_vlane
       i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
   ));
   assert property (p_held(alu_valid_r, alu_result_r));
+  assert property (p_held(alu_result_valid_r, alu_write_data_r));
   assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
   assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));
 `endif

@@ -126,20 +126,16 @@ module fm_vpipe
         default: o_query.write = EMPTY_RANGE;
       endcase
 
-      // A mask word does not sit in the bank of its group, so compares book both
+      // Compares book nothing, because the mask unit writes in free W1 cycles
       if (!empty_uop) begin
-        unique case (current_r.dest_kind)
-          DEST_GROUPS: o_query.write_banks[o_query.write.lo[0]] = 1'b1;
-          DEST_MASK: o_query.write_banks = '1;
-          default: o_query.write_banks = '0;
-        endcase
+        if (current_r.dest_kind == DEST_GROUPS) o_query.write_banks[o_query.write.lo[0]] = 1'b1;
         o_query.reduce_last = (current_r.dest_kind == DEST_REDUCE) && last_group && last_step;
       end
     end
   end
 
   assign capture_mask = current_valid_r && (phase_r == PHASE_MASK) && !i_hazard;
-  assign marker = current_valid_r && (phase_r == PHASE_RUN) && empty_uop;
+  assign marker = current_valid_r && (phase_r == PHASE_RUN) && empty_uop && !i_hazard;
   assign issue = current_valid_r && (phase_r == PHASE_RUN) && !empty_uop && !i_hazard;
   assign finishing = marker || (issue && last_group && last_step);
   assign fifo_pop = fifo_valid && (!current_valid_r || finishing);

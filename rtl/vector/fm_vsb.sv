@@ -5,7 +5,8 @@
 // words it has yet to read, as ranges whose lower end moves up as the pipe
 // works through its element groups. A pipe asks before it issues a group:
 // the group may not read a word an older entry has yet to write, nor write
-// one an older entry has yet to read or write.
+// one an older entry has yet to read or write. Entries are freed as soon as
+// they are done, in any order, and an age matrix keeps program order.
 module fm_vsb
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -37,7 +38,6 @@ module fm_vsb
     output logic o_empty
 );
 
-  localparam int COUNT_W = $clog2(SB_ENTRIES + 1);
   localparam vrange_t V0_RANGE = '{lo: VFRONT_W'(0), hi: VFRONT_W'(LANE_VREG_WORDS)};
 
   logic [SB_ENTRIES-1:0] valid_r;
@@ -46,35 +46,44 @@ module fm_vsb
   vrange_t [SB_ENTRIES-1:0] pending_write_r;
   vrange_t [SB_ENTRIES-1:0] pending_a_r;
   vrange_t [SB_ENTRIES-1:0] pending_b_r;
-  logic [SB_ID_W-1:0] head_r;
-  logic [SB_ID_W-1:0] tail_r;
-  logic [COUNT_W-1:0] count_r;
+
+  // Row e holds the entries that were live when e was allocated
+  logic [SB_ENTRIES-1:0][SB_ENTRIES-1:0] older_r;
 
   logic alloc;
-  logic retire;
+  logic [SB_ENTRIES-1:0] free;
+  logic [SB_ID_W-1:0] free_id;
+  logic [SB_ENTRIES-1:0] release_entries;
 
   function automatic logic overlaps(vrange_t x, vrange_t y);
     return (x.lo < x.hi) && (y.lo < y.hi) && (x.lo < y.hi) && (y.lo < x.hi);
   endfunction
 
-  assign o_alloc_ready = (count_r != COUNT_W'(SB_ENTRIES));
-  assign o_alloc_id = tail_r;
+  // Lowest free entry
+  always_comb begin
+    free = ~valid_r;
+    free_id = '0;
+    for (int entry = SB_ENTRIES - 1; entry >= 0; entry--) begin
+      if (free[entry]) free_id = SB_ID_W'(entry);
+    end
+  end
+
+  assign o_alloc_ready = (free != '0);
+  assign o_alloc_id = free_id;
   assign alloc = i_alloc_valid && o_alloc_ready;
-  assign retire = valid_r[head_r] && done_r[head_r];
-  assign o_empty = (count_r == '0);
+  assign release_entries = valid_r & done_r;
+  assign o_empty = (valid_r == '0);
 
   // Hazard checks against older live entries
   always_comb begin
     for (int query = 0; query < NUM_QUERIES; query++) begin
-      logic [SB_ID_W-1:0] query_age;
+      logic [SB_ENTRIES-1:0] older_row;
       o_hazard[query] = 1'b0;
-      query_age = i_query[query].id - head_r;
+      older_row = older_r[i_query[query].id];
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-        logic [SB_ID_W-1:0] entry_age;
         logic older;
         logic conflict;
-        entry_age = SB_ID_W'(entry) - head_r;
-        older = valid_r[entry] && !done_r[entry] && (entry_age < query_age);
+        older = valid_r[entry] && !done_r[entry] && older_row[entry];
         conflict = overlaps(i_query[query].write, pending_write_r[entry]) ||
             overlaps(i_query[query].write, pending_a_r[entry]) ||
             overlaps(i_query[query].write, pending_b_r[entry]) ||
@@ -87,16 +96,14 @@ module fm_vsb
     end
   end
 
-  // Allocation and retirement
+  // Ages. A new entry is younger than every live one, and no live entry is
+  // younger than the slot it takes over.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r  <= '0;
-      tail_r  <= '0;
-      count_r <= '0;
-    end else begin
-      if (alloc) tail_r <= tail_r + 1'b1;
-      if (retire) head_r <= head_r + 1'b1;
-      count_r <= count_r + COUNT_W'(alloc) - COUNT_W'(retire);
+      older_r <= '0;
+    end else if (alloc) begin
+      for (int entry = 0; entry < SB_ENTRIES; entry++) older_r[entry][free_id] <= 1'b0;
+      older_r[free_id] <= valid_r & ~release_entries;
     end
   end
 
@@ -110,6 +117,8 @@ module fm_vsb
       pending_a_r <= '0;
       pending_b_r <= '0;
     end else begin
+      valid_r <= valid_r & ~release_entries;
+      done_r  <= done_r & ~release_entries;
       for (int pipe = 0; pipe < NUM_PIPES; pipe++) begin
         if (i_read_update[pipe].valid) begin
           pending_a_r[i_read_update[pipe].id].lo <= i_read_update[pipe].front_a;
@@ -129,27 +138,18 @@ module fm_vsb
           pending_b_r[i_done[slot].id] <= EMPTY_RANGE;
         end
       end
-      if (retire) begin
-        valid_r[head_r] <= 1'b0;
-        done_r[head_r]  <= 1'b0;
-      end
       if (alloc) begin
-        valid_r[tail_r] <= 1'b1;
-        done_r[tail_r] <= 1'b0;
-        mask_pending_r[tail_r] <= i_alloc_mask;
-        pending_write_r[tail_r] <= i_alloc_dest;
-        pending_a_r[tail_r] <= i_alloc_src_a;
-        pending_b_r[tail_r] <= i_alloc_src_b;
+        valid_r[free_id] <= 1'b1;
+        done_r[free_id] <= 1'b0;
+        mask_pending_r[free_id] <= i_alloc_mask;
+        pending_write_r[free_id] <= i_alloc_dest;
+        pending_a_r[free_id] <= i_alloc_src_a;
+        pending_b_r[free_id] <= i_alloc_src_b;
       end
     end
   end
 
 `ifndef SYNTHESIS
-  property p_count_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_W'(SB_ENTRIES);
-  endproperty
-  assert property (p_count_bounded);
-
   // Only live entries report progress, and an entry completes once
   for (genvar slot = 0; slot < NUM_DONE; slot++) begin : g_done_checks
     property p_done_live;
@@ -159,27 +159,43 @@ module fm_vsb
     assert property (p_done_live);
   end
 
+  // A done entry may be handed out again in the next cycle, so nothing reports to it late
   for (genvar pipe = 0; pipe < NUM_PIPES; pipe++) begin : g_update_checks
-
     property p_write_live;
       @(posedge i_clk) disable iff (!i_rst_n)
-          i_write_update[pipe].valid |-> valid_r[i_write_update[pipe].id];
+          i_write_update[pipe].valid |->
+          valid_r[i_write_update[pipe].id] && !done_r[i_write_update[pipe].id];
     endproperty
     assert property (p_write_live);
+
+    property p_read_live;
+      @(posedge i_clk) disable iff (!i_rst_n)
+          i_read_update[pipe].valid |->
+          valid_r[i_read_update[pipe].id] && !done_r[i_read_update[pipe].id];
+    endproperty
+    assert property (p_read_live);
 
     // The pending range of an entry only shrinks from below
     property p_write_front_monotonic;
       @(posedge i_clk) disable iff (!i_rst_n)
-          i_write_update[pipe].valid && !done_r[i_write_update[pipe].id] |->
+          i_write_update[pipe].valid |->
           i_write_update[pipe].front >= pending_write_r[i_write_update[pipe].id].lo;
     endproperty
     assert property (p_write_front_monotonic);
   end
 
   property p_alloc_free;
-    @(posedge i_clk) disable iff (!i_rst_n) alloc |-> !valid_r[tail_r] || retire && (head_r == tail_r);
+    @(posedge i_clk) disable iff (!i_rst_n) alloc |-> !valid_r[free_id];
   endproperty
   assert property (p_alloc_free);
+
+  // An entry is never older than itself
+  for (genvar entry = 0; entry < SB_ENTRIES; entry++) begin : g_age_checks
+    property p_age_irreflexive;
+      @(posedge i_clk) disable iff (!i_rst_n) !older_r[entry][entry];
+    endproperty
+    assert property (p_age_irreflexive);
+  end
 `endif
 
 endmodule

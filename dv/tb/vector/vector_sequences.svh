@@ -494,6 +494,12 @@ task automatic run_dot_with_memory();
   longint stop;
   int issued;
   int port_waits;
+  int held_scoreboard;
+  int held_queue[4];
+  int held_store;
+  held_scoreboard = 0;
+  held_queue = '{default: 0};
+  held_store = 0;
   count = 64;
   drain();
   start = -1;
@@ -524,14 +530,23 @@ task automatic run_dot_with_memory();
       stop = cycle;
       issued++;
     end
+    if (start >= 0 && dut.u_seq.decode_valid_r && !dut.u_seq.dispatch) begin
+      if (!dut.u_seq.alloc_ready) held_scoreboard++;
+      else if (!dut.u_seq.i_uop_ready[dut.u_seq.uop.pipe]) held_queue[dut.u_seq.uop.pipe]++;
+      else held_store++;
+    end
   end
+  $display("dispatch held beside loads and stores: scoreboard full %0d, %s %0d, %s %0d, %s %0d",
+           held_scoreboard, "load-store queue full", held_queue[LSU_PIPE], "multiply queue full",
+           held_queue[MUL_PIPE], "scalar store pending", held_store);
   push_check("dot products with loads and stores");
   drain();
-  // The rate is reported, not checked, because the memory instructions also hold scoreboard
-  // entries and the load-store unit, which the bank ports do not decide
   $display("dot product rate beside loads and stores: %0d instructions in %0d cycles", count,
            stop - start + 1);
   check(port_waits == 0, $sformatf("no bank-port waits beside loads and stores (%0d)", port_waits));
+  check_named(stop - start + 1 <= 2 * count + 2, "dot_memory_rate", $sformatf(
+              "dot products beside loads and stores issue back to back (%0d cycles, at most %0d)",
+              stop - start + 1, 2 * count + 2));
 endtask
 
 // Softmax of one 256-element row of Q7.8 values
@@ -820,7 +835,6 @@ task automatic run_reset();
 endtask
 
 task automatic run_all();
-  longint cycles;
   int only;
   if ($value$plusargs("op=%d", only)) begin
     for (int sew_log = 0; sew_log < 3; sew_log++) begin
@@ -847,6 +861,10 @@ task automatic run_all();
     drain();
     return;
   end
+  if ($test$plusargs("rates")) begin
+    run_rates();
+    return;
+  end
   run_sweep();
   if ($test$plusargs("sweep")) begin
     drain();
@@ -870,8 +888,20 @@ task automatic run_all();
     run_indexed_restart(data_bytes, 1'b0);
     run_indexed_restart(data_bytes, 1'b1);
   end
+  run_rates();
+  run_reset();
+endtask
+
+// Issue rates and the softmax figure
+task automatic run_rates();
+  longint cycles;
   run_dot_rate();
   run_dot_with_memory();
+  run_alu_beside_dots();
+  run_requant_max();
+  run_nlu16_beside();
+  run_indexed_beside();
+  run_compare_beside();
   stall_percent = 0;
   ni_stall_percent = 0;
   pending_percent = 0;
@@ -883,5 +913,299 @@ task automatic run_all();
   stall_percent = 20;
   ni_stall_percent = 30;
   pending_percent = 10;
-  run_reset();
+endtask
+
+// A check that the known-failures list may name
+function automatic void check_named(bit condition, string name, string what);
+  if (condition) begin
+    passed++;
+  end else begin
+    failed++;
+    $display("FAIL %0t: %s (check %s)", $time, what, name);
+  end
+endfunction
+
+// Issue cycles of the ALU and multiply pipes, and the cycles in which the
+// scoreboard let the ALU go but a bank port or W1 booking held it
+longint alu_issues[$];
+longint mul_issues[$];
+int alu_port_waits;
+
+task automatic watch_issues(int alu_groups, int mul_groups);
+  localparam int ALU_PIPE = fm_vector_pkg::PIPE_ALU;
+  alu_issues.delete();
+  mul_issues.delete();
+  alu_port_waits = 0;
+  for (int waited = 0; waited < 4000; waited++) begin
+    if (alu_issues.size() >= alu_groups && mul_issues.size() >= mul_groups) break;
+    @(negedge clk);
+    if (dut.alu_issue.valid) alu_issues.push_back(cycle);
+    if (dut.mul_issue.valid) mul_issues.push_back(cycle);
+    if (dut.query[ALU_PIPE].valid && !dut.sb_hazard[ALU_PIPE] && dut.hazard[ALU_PIPE]) begin
+      alu_port_waits++;
+    end
+  end
+endtask
+
+// An ALU instruction beside back-to-back dot products. Every pipe's write
+// delay has the same parity, so once the ALU has found the bank the multiply
+// pipe does not use it keeps it, and the ALU loses at most one cycle.
+task automatic run_alu_beside_dots();
+  localparam int DOTS = 16;
+  for (int offset = 0; offset < 4; offset++) begin
+    for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+      int groups;
+      groups = 2 << lmul_log;
+      drain();
+      for (int step = 0; step < DOTS; step++) begin
+        push_insn(make(custom0(6'b000000, 1'b1, 1 + step % 3, 4 + step % 3, 3'b000, 24 + step % 8),
+                       2, 0, VLENB / 4, 0, 0, 0));
+        if (step == offset) begin
+          push_insn(make(opv(6'b000000, 1'b1, 16, 8, OPIVV, 8 + 8 * (lmul_log == 3)), 2, lmul_log,
+                         vlmax(2, lmul_log), 0, 0, 0));
+        end
+      end
+      watch_issues(groups, 2 * DOTS);
+      push_check($sformatf("vadd.vv at LMUL %0d beside dot products, offset %0d", 1 << lmul_log,
+                           offset));
+      check(alu_issues.size() == groups && mul_issues.size() == 2 * DOTS, $sformatf(
+            "ALU beside dot products: %0d ALU and %0d multiply groups issued", alu_issues.size(),
+            mul_issues.size()));
+      if (alu_issues.size() == groups && mul_issues.size() == 2 * DOTS) begin
+        check(alu_port_waits <= 1 && alu_issues[groups-1] - alu_issues[0] + 1 <= groups + 1,
+              $sformatf(
+              "vadd.vv at LMUL %0d beside dot products (offset %0d): %0d groups in cycles %0d to %0d, %0d port waits",
+              1 << lmul_log, offset, groups, alu_issues[0], alu_issues[groups-1], alu_port_waits));
+        check(mul_issues[2*DOTS-1] - mul_issues[0] + 1 == 2 * DOTS, $sformatf(
+              "dot products beside vadd.vv issue back to back (%0d cycles)",
+              mul_issues[2*DOTS-1] - mul_issues[0] + 1));
+      end
+    end
+  end
+  drain();
+endtask
+
+// vrequant.vx v8,v16,a0 at LMUL 8 chained into vmax.vx v8,v8,x0. Group g of
+// the max may issue in the cycle after the requantize wrote it, and may lose
+// one more cycle to the multiply pipe on R0.
+task automatic run_requant_max();
+  localparam int GROUPS = 16;
+  int late;
+  drain();
+  push_insn(make(custom0(6'b000010, 1'b1, 16, 10, 3'b100, 8), 2, 3, vlmax(2, 3), 0,
+                 {10'd0, 1'b0, 5'd6, 16'h1357}, 0));
+  push_insn(make(opv(6'b000111, 1'b1, 8, 0, OPIVX, 8), 2, 3, vlmax(2, 3), 0, 0, 0));
+  watch_issues(GROUPS, GROUPS);
+  push_check("vrequant.vx chained into vmax.vx");
+  check(alu_issues.size() == GROUPS && mul_issues.size() == GROUPS, $sformatf(
+        "requantize and max: %0d and %0d groups issued", mul_issues.size(), alu_issues.size()));
+  if (alu_issues.size() == GROUPS && mul_issues.size() == GROUPS) begin
+    late = 0;
+    foreach (alu_issues[group]) begin
+      if (alu_issues[group] > mul_issues[group] + fm_vector_pkg::MUL_WRITE_DELAY + 2) late++;
+    end
+    $display("requantize chained into max: requantize in cycles %0d to %0d, max in %0d to %0d",
+             mul_issues[0], mul_issues[GROUPS-1], alu_issues[0], alu_issues[GROUPS-1]);
+    check(late == 0 && alu_port_waits <= 1, $sformatf(
+          "vmax.vx runs one cycle at most behind its chaining bound (%0d late groups, %0d port waits)",
+          late, alu_port_waits));
+  end
+  drain();
+endtask
+
+// 16-bit NLU instructions beside multiply and ALU instructions that may start
+// 0 to 9 cycles after the first NLU group. Both elements of a 16-bit group
+// book W1 for their own write cycle, and the lane and booking assertions
+// check every write.
+task automatic run_nlu16_beside();
+  localparam int MUL_PIPE = fm_vector_pkg::PIPE_MUL;
+  localparam int ALU_PIPE = fm_vector_pkg::PIPE_ALU;
+  bit mul_covered[10];
+  bit alu_covered[10];
+  int saved_stall;
+  int saved_pending;
+  mul_covered = '{default: 0};
+  alu_covered = '{default: 0};
+
+  // Without bank stalls and held stores every delay gives one offset
+  drain();
+  saved_stall = stall_percent;
+  saved_pending = pending_percent;
+  stall_percent = 0;
+  pending_percent = 0;
+  for (int lmul_log = 1; lmul_log < 3; lmul_log++) begin
+    for (int delay = 0; delay < 24; delay++) begin
+      longint nlu_first;
+      longint mul_ready;
+      longint alu_ready;
+      drain();
+      nlu_first = -1;
+      mul_ready = -1;
+      alu_ready = -1;
+
+      // The load gates all three, so that the shortest delays start them together
+      push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 2, vlmax(2, 2), 0, LOCAL_BASE + 32'h1000, 0));
+      push_insn(make(custom0(6'b010000, 1'b1, 8, 10, 3'b100, 16), 1, lmul_log, vlmax(1, lmul_log), 0,
+                     32'h0000_0100, 0));
+      fork
+        begin
+          while (entries.size() != 0) @(negedge clk);
+          repeat (delay) @(negedge clk);
+          push_insn(make(opv(6'b100101, 1'b1, 8, 8, OPMVV, 4), 2, 1, vlmax(2, 1), 0, 0, 0));
+          push_insn(make(opv(6'b000000, 1'b1, 8, 8, OPIVV, 12), 2, 1, vlmax(2, 1), 0, 0, 0));
+        end
+        begin
+          // A pipe starts when the scoreboard first lets its first group go
+          for (int waited = 0; waited < 400; waited++) begin
+            @(negedge clk);
+            if (dut.nlu_issue.valid && nlu_first < 0) nlu_first = cycle;
+            if (dut.query[MUL_PIPE].valid && !dut.sb_hazard[MUL_PIPE] && mul_ready < 0) begin
+              mul_ready = cycle;
+            end
+            if (dut.query[ALU_PIPE].valid && !dut.sb_hazard[ALU_PIPE] && alu_ready < 0) begin
+              alu_ready = cycle;
+            end
+            if (nlu_first >= 0 && mul_ready >= 0 && alu_ready >= 0) break;
+          end
+        end
+      join
+      push_check($sformatf("16-bit vexp.vx at LMUL %0d, vmul.vv and vadd.vv after %0d cycles",
+                           1 << lmul_log, delay));
+      check(nlu_first >= 0 && mul_ready >= 0 && alu_ready >= 0, "NLU, multiply and ALU started");
+      if (mul_ready - nlu_first inside {[0 : 9]}) mul_covered[mul_ready-nlu_first] = 1'b1;
+      if (alu_ready - nlu_first inside {[0 : 9]}) alu_covered[alu_ready-nlu_first] = 1'b1;
+    end
+  end
+  drain();
+  stall_percent = saved_stall;
+  pending_percent = saved_pending;
+  foreach (mul_covered[offset]) begin
+    check(mul_covered[offset], $sformatf("vmul.vv started %0d cycles after a 16-bit NLU group",
+                                         offset));
+    check(alu_covered[offset], $sformatf("vadd.vv started %0d cycles after a 16-bit NLU group",
+                                         offset));
+  end
+endtask
+
+// Indexed loads and stores whose index width differs from SEW, beside
+// vmul.vv and vadd.vv. The index read takes R1 in the bank of the index
+// group and the store data R3 in the bank of the data group.
+task automatic run_indexed_beside();
+  bit [31:0] table_base;
+  bit [31:0] base;
+  table_base = LOCAL_BASE + 32'h3000;
+  base = LOCAL_BASE + 32'h1000;
+  for (int index_log = 0; index_log < 3; index_log++) begin
+    for (int sew_log = 0; sew_log < 3; sew_log++) begin
+      if (sew_log == index_log) continue;
+      for (int lmul_log = 0; lmul_log < 2; lmul_log++) begin
+        for (int store = 0; store < 2; store++) begin
+          int count;
+          int index_emul_log;
+          int offsets[$];
+          tb_entry index_table;
+          vinsn_t v;
+          count = vlmax(sew_log, lmul_log);
+          index_emul_log = lmul_log + index_log - sew_log;
+          if (index_emul_log < 0) index_emul_log = 0;
+          if (index_emul_log > 3) continue;
+          drain();
+
+          // Distinct offsets, so that a store writes every element
+          for (int slot = 0; slot < ((index_log == 0) ? 256 : 1024) >> sew_log; slot++) begin
+            offsets.push_back(slot << sew_log);
+          end
+          offsets.shuffle();
+          index_table = new_table(table_base, 1 << index_log);
+          for (int slot = 0; slot < count; slot++) index_table.values.push_back(offsets[slot]);
+          push_insn(make(memory_insn(0, 0, 1, 0, 1 << index_log, 16), index_log, index_emul_log,
+                         count, 0, table_base, 0));
+
+          // Long multiply and ALU instructions, then the indexed access beside them
+          push_insn(make(opv(6'b100101, 1'b1, 28, 28, OPMVV, 24), 2, 2, vlmax(2, 2), 0, 0, 0));
+          push_insn(make(opv(6'b000000, 1'b1, 4, 12, OPIVV, 4), 2, 2, vlmax(2, 2), 0, 0, 0));
+          v = make(memory_insn(store[0], store ? 3 : 1, 1, 16, 1 << sew_log, 8), sew_log, lmul_log,
+                   count, 0, base, 0);
+          v.serial = 1'b1;
+          push_insn(v);
+          push_check($sformatf("%s with %0d-bit indices at SEW %0d, LMUL %0d beside vmul and vadd",
+                               store ? "vsoxei" : "vluxei", 8 << index_log, 8 << sew_log,
+                               1 << lmul_log));
+        end
+      end
+    end
+  end
+  drain();
+endtask
+
+// Compares beside back-to-back dot products and beside an NLU stream. The
+// mask unit writes its words in free W1 cycles, so the compare needs only its
+// read ports. The issue cycles are reported, and the mask results are checked
+// against the model.
+task automatic run_compare_beside();
+  localparam int DOTS = 16;
+  for (int beside = 0; beside < 2; beside++) begin
+    for (int sew_log = 0; sew_log < 3; sew_log++) begin
+      for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+        longint compare_first;
+        longint compare_last;
+        longint stream_last;
+        int compare_groups;
+        int overlapped;
+        int stream_groups;
+        int compares;
+        int streamed;
+        string stream_name;
+        compare_groups = (2 << lmul_log);
+        drain();
+        if (beside == 0) begin
+          for (int step = 0; step < DOTS; step++) begin
+            push_insn(make(custom0(6'b000000, 1'b1, 1 + step % 3, 4 + step % 3, 3'b000,
+                                   24 + step % 8), 2, 0, VLENB / 4, 0, 0, 0));
+            if (step == 2) begin
+              push_insn(make(opv(6'b011011, 1'b1, 8, 16, OPIVV, 7), sew_log, lmul_log,
+                             vlmax(sew_log, lmul_log), 0, 0, 0));
+            end
+          end
+          stream_groups = 2 * DOTS;
+        end else begin
+          push_insn(make(custom0(6'b010010, 1'b1, 24, 0, 3'b010, 24), 2, 3, vlmax(2, 3), 0, 0, 0));
+          push_insn(make(opv(6'b011011, 1'b1, 8, 16, OPIVV, 7), sew_log, lmul_log,
+                         vlmax(sew_log, lmul_log), 0, 0, 0));
+          stream_groups = 16;
+        end
+        compare_first = -1;
+        compare_last = -1;
+        stream_last = -1;
+        overlapped = 0;
+        compares = 0;
+        streamed = 0;
+        for (int waited = 0; waited < 2000; waited++) begin
+          bit stream_issue;
+          if (compares >= compare_groups && streamed >= stream_groups) break;
+          @(negedge clk);
+          stream_issue = (beside == 0) ? dut.mul_issue.valid : dut.nlu_issue.valid;
+          if (stream_issue) begin
+            streamed++;
+            stream_last = cycle;
+          end
+          if (dut.alu_issue.valid) begin
+            compares++;
+            if (compare_first < 0) compare_first = cycle;
+            compare_last = cycle;
+            if (streamed < stream_groups) overlapped++;
+          end
+        end
+        push_check($sformatf("vmslt.vv at SEW %0d, LMUL %0d beside %s", 8 << sew_log,
+                             1 << lmul_log, beside ? "vrsqrt.v" : "dot products"));
+        if (beside == 0) stream_name = "dot products";
+        else stream_name = "an NLU stream";
+        $display("compare beside %s: vmslt.vv at SEW %0d, LMUL %0d, %0d of %0d groups %s %0d to %0d, %s %0d",
+                 stream_name, 8 << sew_log, 1 << lmul_log,
+                 overlapped, compare_groups, "issued while the stream ran, in cycles",
+                 compare_first, compare_last, "stream ended in cycle", stream_last);
+      end
+    end
+  end
+  drain();
 endtask
