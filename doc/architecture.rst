@@ -844,8 +844,12 @@ dispatches it when the target pipe has room in its two-entry queue and the
 scoreboard has a free entry. A vector memory instruction is also held while
 ``i_scalar_store_pending`` is high.
 
-The scoreboard has eight entries, allocated and retired in program order.
-Each entry keeps three word ranges: the words the instruction has yet to
+The scoreboard has twelve entries. An entry is taken at dispatch and freed
+in the cycle after its instruction is done, in any order, so a long load
+does not hold back the entries of the short instructions behind it. An age
+matrix keeps program order. Each entry has a row with the entries that were
+live when it was allocated, and only those count as older in the checks
+below. Each entry keeps three word ranges: the words the instruction has yet to
 write, and the words of each of its two vector sources it has yet to read.
 A pipe moves the lower end of a range up as it goes: read ranges when it
 issues a group, the write range when the lanes write the group (that is the
@@ -874,18 +878,22 @@ it, and runs one group behind the load.
      - Cycles
      - Notes
    * - ALU
-     - 2
-     - Operand registers, execute, write. Compares write one mask word.
+     - 3
+     - Operand registers, execute, result register, write register. The
+       last stage only keeps the delay odd. Compare results go through the
+       mask unit's queue instead.
    * - Multiply
      - 7
      - At most one 16x16 multiply per stage
    * - NLU
      - 9
      - One operand register and ``NLU_LATENCY`` cycles. A 16-bit group
-       takes two issue cycles, one per element.
+       takes two issue cycles, one per element, and each element is
+       written nine cycles after its own issue cycle.
    * - Reduction tree
      - 8 (large), 7 (small)
-     - From the last group, one combining level per stage
+     - Launched two cycles after the last group, then one combining level
+       per stage
 
 Lanes
 ~~~~~
@@ -937,15 +945,20 @@ The port rules are:
   that is free to issue. Otherwise it waits a cycle. Free to issue means
   that the scoreboard lets the pipe go, so a pipe that waits for data never
   blocks a port.
-* W1 is booked when a group issues. The ALU writes two cycles after issue,
+* W1 is booked when a group issues. The ALU writes three cycles after issue,
   the multiply pipe seven and the NLU nine, and the reduction result comes
-  ``ALU_WRITE_DELAY + log2(4 * LANES) + 2`` cycles after the last group
+  ``REDUCE_LAUNCH_DELAY + log2(4 * LANES) + 2`` cycles after the last group
   of a reduction (8 in the large build, 7 in the small one), always into
   bank 0 of lane 0. A group issues only if W1 of its bank is free in its
-  write cycle. Two pipes that would book the same cycle at once (the
+  write cycle. A 16-bit NLU group issues in two cycles, one element at a
+  time, and each of the two issues books W1 of the group's bank for its own
+  write cycle, so the group holds W1 for two consecutive cycles. Two pipes that would book the same cycle at once (the
   multiply pipe and a reduction in the small build) are ordered NLU,
-  multiply, ALU. A compare writes a mask word whose bank does not follow the group,
-  so it books W1 of both banks.
+  multiply, ALU. Compares book nothing (see the mask unit).
+* The VLSU asks for R1 in the bank of the index group and for R3 in the
+  bank of the data group. The two differ whenever the index width differs
+  from SEW. In ``vluxei32.v v8, (a0), v16`` at SEW 8, batch ``k`` reads
+  index group ``k`` and data group ``k div 4``.
 * W0 belongs to the VLSU, so a load never waits for a write port and its
   commit never has to stall.
 * The scoreboard still guarantees that W0 and W1 never write the same bit in
@@ -961,7 +974,19 @@ bank.
 Conflicts happen between arithmetic pipes. For example, ``vadd.vv`` and
 ``vmul.vv`` that start in the same cycle both want R0 of bank 0. The ALU
 waits one cycle, and from then on the two pipes are in opposite banks
-because each moves to the other bank with every group. In the softmax
+because each moves to the other bank with every group.
+
+The write delays are all odd for this reason. Two pipes in opposite banks
+in cycle ``s`` also write in opposite banks, because their groups of one
+bank issue an even number of cycles apart. With an ALU delay of 2 against
+the multiply pipe's 7, an ALU group in bank ``b`` met the multiply pipe
+either on R0 (multiply in bank ``b`` too) or on W1 two cycles later (booked
+by the multiply group of bank ``b`` five cycles earlier), so the ALU never
+issued while the multiply pipe streamed. ``vrequant.vx v8, v16, a0`` at
+LMUL 8 chained into ``vmax.vx v8, v8, x0`` shows the difference. The max
+may read group ``g`` eight cycles after the requantize issued it. It loses
+one cycle on R0 at its first group and then follows the requantize group
+by group, where it used to wait for the end of the requantize. In the softmax
 kernel the only shared port is W1: a ``vwredsum`` result can fall in the
 same cycle as an exponential group for bank 0, and one of them then issues
 a cycle later.
@@ -997,9 +1022,24 @@ Mask unit
 Each arithmetic pipe copies ``v0`` (``VLEN`` bits) when a masked instruction
 starts and hands each lane the mask bits of its elements. A compare produces
 ``LANES * 32 / SEW`` bits per group. They are consecutive bits of one word of
-the destination, so the mask unit packs them into that word and writes it to
-one lane with a bit enable in the third cycle. ``vcpop.m``, ``vfirst.m`` and
-``vmv.x.s`` return their scalar on ``o_vdone``.
+the destination, so the mask unit packs them into that word, with a bit
+enable, in the cycle after the group issued. The bank of that word does not
+follow the group (at SEW 8 in the large build, groups 8 to 15 fill words of
+bank 1 and all others words of bank 0), so a compare cannot book W1 at issue
+the way element-wise groups do. Booking both banks instead starved compares
+beside any pipe that writes every cycle.
+
+The mask unit therefore keeps the packed words in a four-entry queue and
+writes the oldest through W1 of its bank in the first cycle that no pipe has
+booked that bank, the ALU pipe does not write a group and, for the last word
+of a compare, no other ALU completion is reported. The compare completes
+when its last word is written. Its destination stays whole in the
+scoreboard until then, so no reader or writer of it can slip in between.
+The ALU pipe holds its next group while the queue has no room for the
+groups already on their way. ``vcpop.m``, ``vfirst.m`` and ``vmv.x.s``
+return their scalar on ``o_vdone``. A scalar result is reported one stage
+earlier than an element-wise completion, so such an instruction does not
+issue right behind the last group of an element-wise one.
 
 Load-store unit
 ~~~~~~~~~~~~~~~
@@ -1166,9 +1206,16 @@ source register or ``v0``; an indexed load over its own indices with a late
 error at element 2, restarted from ``vstart`` = 2 and compared with what an
 undisturbed load gives (16-bit and 32-bit data, ordered and unordered); back-to-back dot products; the softmax
 sequence on three rows; 64 dot products beside LMUL=4 loads and stores, none
-of which may wait for a bank port; and a
-reset in the middle of traffic followed by a load in the first cycle after
-it. A monitor checks every cycle that
+of which may wait for a bank port and which must issue within 130 cycles; an
+ALU instruction beside back-to-back dot products and a requantize chained
+into ``vmax``, each allowed to lose one cycle; 16-bit NLU instructions with
+multiply and ALU instructions that become ready 0 to 9 cycles after the
+first NLU group; indexed loads and stores whose index width differs from SEW
+beside ``vmul.vv`` and ``vadd.vv``; compares at every SEW and LMUL beside
+dot products and an NLU stream; and a reset in the middle of traffic
+followed by a load in the first cycle after it. A failing check that names
+itself, such as ``dot_memory_rate``, counts as a known issue when the
+known-failures list has a line ``vector BUILD NAME reason`` for it. A monitor checks every cycle that
 ``o_trace_vstore`` holds exactly the store requests that the two port
 models accept. Assertions in the lanes check that a pipe is valid
 only for a group issued in the cycle before (a pipe that comes out of reset
@@ -1187,18 +1234,34 @@ in a cycle booked for it.
      - 128 cycles, 16 INT8 MACs per cycle
      - 128 cycles, 8 INT8 MACs per cycle
    * - Dot products, 64 x ``vdot4.vv`` beside LMUL=4 loads and stores
-     - 212 to 214 cycles, no bank-port wait
-     - 207 to 209 cycles, no bank-port wait
+       (check: at most 130 cycles)
+     - 132 to 140 cycles, no bank-port wait, known failure
+     - 128 to 134 cycles, no bank-port wait, known failure
+   * - ``vadd.vv`` at LMUL 1 to 8 beside 16 back-to-back ``vdot4.vv``
+     - at most one cycle lost, dot products stay back to back
+     - the same
+   * - ``vrequant.vx`` at LMUL 8 chained into ``vmax.vx``
+     - max in cycles 9 to 24 of the requantize's 0 to 15
+     - the same
+   * - ``vmslt.vv`` at LMUL 8 beside 16 back-to-back ``vdot4.vv``
+     - 16 groups in 16 cycles while the dot products run
+     - the same
    * - Softmax of a 256-element Q7.8 row, first load to last store
      - 237 cycles (target 256)
      - 491 cycles (no target)
 
-Dot products beside memory instructions do not reach one every two cycles.
-The bank ports are not the reason, because no pipe waited for one. We
-suspect the scoreboard, whose eight entries retire in order behind each
-load and store, or the VLSU, which still runs one memory instruction at a
-time, but have not measured which. The banks cost the small build's softmax
-three cycles (488 before them). The large build's figures did not change.
+Dot products beside memory instructions took 212 cycles while the
+scoreboard's eight entries retired in program order. A load held the oldest
+entry for about 20 cycles, dispatch stopped seven instructions later and
+the multiply pipe ran dry. Entries are now freed out of order and there are
+twelve of them, which brought the figure to 131 to 140 cycles. What is left
+is the VLSU. It still runs one memory instruction at a time, so with 20%
+random bank stalls it falls behind, a load or store then waits for room in
+its two-entry queue, and because dispatch is in order the dot products
+behind it wait too (the test prints these held cycles). The check stays in
+as a known failure until the VLSU overlaps two instructions. The banks cost
+the small build's softmax three cycles (488 before them). The large build's
+figures did not change.
 
 Mesh, network interface and memory tile
 ---------------------------------------

@@ -236,10 +236,16 @@ list in the README repeats every row that is not yet covered.
        the multiply pipe to 8 is not enough, because dot products and NLU
        instructions then lose three or four cycles in every eight groups on
        R2 and W1. The latency table gives the delays that the bookings use.
-     - ``make test-vector``, a new sequence with an ALU instruction beside
-       back-to-back dot products and a requantize chained into ``vmax``,
-       checking the ALU issue cycles (to be written)
-     - open
+     - ``make test-vector``: ``vadd.vv`` at LMUL 1 to 8 dispatched 0 to 3
+       instructions into 16 back-to-back dot products, checking that the ALU
+       waits at most one cycle for a bank port and that the dot products
+       stay back to back, and ``vrequant.vx v8,v16,a0`` at LMUL 8 chained
+       into ``vmax.vx v8,v8,x0``, checking that every max group issues at
+       most one cycle after its chaining bound
+     - passes. The write delays are now ALU 3, multiply 7 and NLU 9. The max
+       runs in cycles 9 to 24 of the requantize's 0 to 15 (it used to wait
+       for the end of the requantize). Softmax stays at 237 cycles and
+       back-to-back ``vdot4.vv`` at 16 MACs per cycle.
    * - R-6
      - A compare books W1 of both banks, so it issues only in cycles in
        which no other pipe writes two cycles later. ``vmslt.vv v1,v2,v3``
@@ -257,10 +263,15 @@ list in the README repeats every row that is not yet covered.
        of its bank in the first cycle that no booking holds, and the
        compare completes after its last word is written. Compare groups
        then need only their read ports.
-     - ``make test-vector``, compares at SEW 8, 16 and 32 and LMUL 1 to 8
-       beside dot products and NLU instructions, checking issue cycles and
-       the mask result (to be written)
-     - open
+     - ``make test-vector``: ``vmslt.vv`` at SEW 8, 16 and 32 and LMUL 1
+       to 8 dispatched into 16 back-to-back dot products and beside
+       ``vrsqrt.v`` at LMUL 8, with the mask result checked against the
+       model and the issue cycles printed
+     - passes. The mask unit merges the groups of one word, queues words
+       (four entries) and writes them in free W1 cycles. The compare
+       completes after its last word. A compare that issued 1 of its 16
+       groups while the dot products ran now issues all of them (see the
+       measured results in the architecture).
    * - R-7
      - ``sw t2,0(t3)`` to DRAM (posted), ``vse32.v v8,(a1)`` to local
        shared memory, ``fence``, then a barrier arrival. The sequencer holds
@@ -294,10 +305,13 @@ list in the README repeats every row that is not yet covered.
      - State whether a 16-bit group books both of its write cycles or
        writes once, nine cycles after its second issue, and give that in
        the latency table.
-     - ``make test-vector``, 16-bit NLU instructions beside multiply and
-       ALU instructions started 0 to 9 cycles later, with the lane's
-       write-booking assertions on (to be written)
-     - open
+     - ``make test-vector``: ``vexp.vx`` at SEW 16 and LMUL 2 and 4 with
+       ``vmul.vv`` and ``vadd.vv`` that become ready 0 to 9 cycles after its
+       first group (every offset is checked to occur), results checked
+       against the model, with the lane's and the arbiter's write-booking
+       assertions on
+     - passes. Each of the two issues of a 16-bit group books W1 for its own
+       write cycle, as the latency table and the port rules now say.
    * - R-9
      - ``vluxei32.v v8,(a0),v16`` at SEW 8 and LMUL 1 (vl 32 in the large
        build) takes index group k (bank k mod 2) and data group k div 4
@@ -308,10 +322,11 @@ list in the README repeats every row that is not yet covered.
      - minor
      - State that the VLSU asks for R1 in the bank of the index group and
        for R3 in the bank of the data group.
-     - ``make test-vector``, indexed loads and stores whose index width
-       differs from SEW beside ``vmul.vv`` and ``vadd.vv``, checked against
-       the model (to be written)
-     - open
+     - ``make test-vector``: ``vluxei`` and ``vsoxei`` with 8-, 16- and
+       32-bit indices at every other SEW and LMUL 1 and 2, each beside
+       ``vmul.vv`` and ``vadd.vv`` at LMUL 4, checked against the model
+     - passes. The RTL already asked for R1 by the index group's word and
+       for R3 by the data group's word, and the port rules now say so.
 
 The register-file banks and the two memory instructions in flight were
 reviewed from the architecture and the interface specification without the
@@ -337,6 +352,6 @@ R-5 to R-9 came out of that review. These rules held in every case tried:
 * A dot product at full rate beside a unit-stride or strided load and
   store shares no port. LMUL 8 groups, the reduction result and the read
   of ``v0`` land in the banks the architecture gives.
-* The reduction delay ``ALU_WRITE_DELAY + log2(4 * LANES) + 2`` gives 8 and
-  7, the NLU writes after one operand register and ``NLU_LATENCY``, and
+* The reduction delay ``REDUCE_LAUNCH_DELAY + log2(4 * LANES) + 2`` gives 8
+  and 7, the NLU writes after one operand register and ``NLU_LATENCY``, and
   ``vl - 1`` of the strided product fits in 9 bits (at most 255).
