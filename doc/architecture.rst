@@ -974,11 +974,15 @@ bank.
 Conflicts happen between arithmetic pipes. For example, ``vadd.vv`` and
 ``vmul.vv`` that start in the same cycle both want R0 of bank 0. The ALU
 waits one cycle, and from then on the two pipes are in opposite banks
-because each moves to the other bank with every group.
+because each moves to the other bank with every group. In the softmax
+kernel the only shared port is W1: a ``vwredsum`` result can fall in the
+same cycle as an exponential group for bank 0, and one of them then issues
+a cycle later.
 
-The write delays are all odd for this reason. Two pipes in opposite banks
-in cycle ``s`` also write in opposite banks, because their groups of one
-bank issue an even number of cycles apart. With an ALU delay of 2 against
+The write delays are all odd so that two pipes stay apart on W1 as well.
+Two streaming pipes in opposite banks use bank ``b`` in cycles of opposite
+parity, and with write delays of equal parity their writes to bank ``b``
+also fall in cycles of opposite parity. With an ALU delay of 2 against
 the multiply pipe's 7, an ALU group in bank ``b`` met the multiply pipe
 either on R0 (multiply in bank ``b`` too) or on W1 two cycles later (booked
 by the multiply group of bank ``b`` five cycles earlier), so the ALU never
@@ -986,10 +990,15 @@ issued while the multiply pipe streamed. ``vrequant.vx v8, v16, a0`` at
 LMUL 8 chained into ``vmax.vx v8, v8, x0`` shows the difference. The max
 may read group ``g`` eight cycles after the requantize issued it. It loses
 one cycle on R0 at its first group and then follows the requantize group
-by group, where it used to wait for the end of the requantize. In the softmax
-kernel the only shared port is W1: a ``vwredsum`` result can fall in the
-same cycle as an exponential group for bank 0, and one of them then issues
-a cycle later.
+by group, where it used to wait for the end of the requantize.
+
+Two cases still wait longer, which we found by working the rules and have
+not measured. A 16-bit NLU stream holds W1 of each bank for two cycles in
+every four, so a pipe that alternates banks beside it can only issue in
+every other cycle. The reduction result is one write into bank 0 at a
+fixed delay, so beside a streaming multiply pipe a reduction whose last
+group is in bank 0 (bank 1 in the small build) meets a multiply write in
+every cycle it could issue, and it waits until the stream ends.
 
 Bank grants and W1 bookings are made by ``fm_vbank_arbiter`` next to the
 scoreboard, and its stall joins the scoreboard hazard of each pipe. The

@@ -636,8 +636,12 @@ to compile each file once and to keep both cores busy:
   failure also prints the tail of its log.
 * Every mutant is a make target of its own and runs its test in a copy of
   the tree with a recursive make. A mutant counts as killed only when its
-  test ran and reported a failure. A build error or a time-out is reported
-  as such and fails the run.
+  test ran and reported more failures than the known issues it lists. A
+  build error or a time-out is reported as such and fails the run.
+* ``test-vector`` takes known issues from the same list. A check of the
+  vector testbench that names itself in its failure line, as in
+  ``(check dot_memory_rate)``, is known when the list has a line
+  ``vector BUILD NAME reason``.
 
 Run time
 ~~~~~~~~
