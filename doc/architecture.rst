@@ -891,9 +891,10 @@ it, and runs one group behind the load.
        takes two issue cycles, one per element, and each element is
        written nine cycles after its own issue cycle.
    * - Reduction tree
-     - 8 (large), 7 (small)
+     - 8 or 9 (large), 7 or 8 (small)
      - Launched two cycles after the last group, then one combining level
-       per stage
+       per stage. One cycle more when W1 of bank 0 is already booked for
+       the first cycle (see the port rules).
 
 Lanes
 ~~~~~
@@ -948,8 +949,9 @@ The port rules are:
 * W1 is booked when a group issues. The ALU writes three cycles after issue,
   the multiply pipe seven and the NLU nine, and the reduction result comes
   ``REDUCE_LAUNCH_DELAY + log2(4 * LANES) + 2`` cycles after the last group
-  of a reduction (8 in the large build, 7 in the small one), always into
-  bank 0 of lane 0. A group issues only if W1 of its bank is free in its
+  of a reduction (8 in the large build, 7 in the small one) or one cycle
+  later, always into bank 0 of lane 0. A group issues only if W1 of its
+  bank is free in its
   write cycle. A 16-bit NLU group issues in two cycles, one element at a
   time, and each of the two issues books W1 of the group's bank for its own
   write cycle, so the group holds W1 for two consecutive cycles. Two pipes that would book the same cycle at once (the
@@ -992,13 +994,20 @@ may read group ``g`` eight cycles after the requantize issued it. It loses
 one cycle on R0 at its first group and then follows the requantize group
 by group, where it used to wait for the end of the requantize.
 
-Two cases still wait longer, which we found by working the rules and have
+The reduction result is a single write into bank 0. At a fixed delay it
+would meet the multiply pipe's bank-0 writes whenever the last group sits
+in one of the two banks (bank 0 in the large build, bank 1 in the small
+one), and that reduction would wait until the stream ends. The arbiter
+therefore books the cycle after when the result's own cycle is taken, and
+the tree then holds the result one cycle longer in a register of its own.
+A stream writes bank 0 only every other cycle, so one of the two cycles is
+always free. The arbiter tells the tree which cycles are reduction slots
+(``o_tree_slot``).
+
+One case still waits longer, which we found by working the rules and have
 not measured. A 16-bit NLU stream holds W1 of each bank for two cycles in
 every four, so a pipe that alternates banks beside it can only issue in
-every other cycle. The reduction result is one write into bank 0 at a
-fixed delay, so beside a streaming multiply pipe a reduction whose last
-group is in bank 0 (bank 1 in the small build) meets a multiply write in
-every cycle it could issue, and it waits until the stream ends.
+every other cycle.
 
 Bank grants and W1 bookings are made by ``fm_vbank_arbiter`` next to the
 scoreboard, and its stall joins the scoreboard hazard of each pipe. The
@@ -1216,8 +1225,8 @@ error at element 2, restarted from ``vstart`` = 2 and compared with what an
 undisturbed load gives (16-bit and 32-bit data, ordered and unordered); back-to-back dot products; the softmax
 sequence on three rows; 64 dot products beside LMUL=4 loads and stores, none
 of which may wait for a bank port and which must issue within 130 cycles; an
-ALU instruction beside back-to-back dot products and a requantize chained
-into ``vmax``, each allowed to lose one cycle; 16-bit NLU instructions with
+ALU instruction and a reduction beside back-to-back dot products and a
+requantize chained into ``vmax``, each allowed to lose one cycle; 16-bit NLU instructions with
 multiply and ALU instructions that become ready 0 to 9 cycles after the
 first NLU group; indexed loads and stores whose index width differs from SEW
 beside ``vmul.vv`` and ``vadd.vv``; compares at every SEW and LMUL beside
@@ -1244,13 +1253,17 @@ in a cycle booked for it.
      - 128 cycles, 8 INT8 MACs per cycle
    * - Dot products, 64 x ``vdot4.vv`` beside LMUL=4 loads and stores
        (check: at most 130 cycles)
-     - 132 to 140 cycles, no bank-port wait, known failure
-     - 128 to 134 cycles, no bank-port wait, known failure
+     - 131 to 140 cycles, no bank-port wait, known failure
+     - 128 to 138 cycles, no bank-port wait, known failure
    * - ``vadd.vv`` at LMUL 1 to 8 beside 16 back-to-back ``vdot4.vv``
      - at most one cycle lost, dot products stay back to back
      - the same
    * - ``vrequant.vx`` at LMUL 8 chained into ``vmax.vx``
      - max in cycles 9 to 24 of the requantize's 0 to 15
+     - the same
+   * - ``vredsum.vs`` at LMUL 1 to 4 beside 16 back-to-back ``vdot4.vv``,
+       last group in either bank
+     - at most one cycle lost
      - the same
    * - ``vmslt.vv`` at LMUL 8 beside 16 back-to-back ``vdot4.vv``
      - 16 groups in 16 cycles while the dot products run
@@ -1263,7 +1276,7 @@ Dot products beside memory instructions took 212 cycles while the
 scoreboard's eight entries retired in program order. A load held the oldest
 entry for about 20 cycles, dispatch stopped seven instructions later and
 the multiply pipe ran dry. Entries are now freed out of order and there are
-twelve of them, which brought the figure to 131 to 140 cycles. What is left
+twelve of them, which brought the figure to 128 to 140 cycles. What is left
 is the VLSU. It still runs one memory instruction at a time, so with 20%
 random bank stalls it falls behind, a load or store then waits for room in
 its two-entry queue, and because dispatch is in order the dot products

@@ -21,8 +21,9 @@ module fm_valu_ctrl
 
     input logic [LANES-1:0][LANE_VREG_WORDS-1:0][31:0] i_v0,
 
-    // W1 bookings of the current cycle
+    // W1 bookings of the current cycle, and whether it is a reduction's
     input logic [VRF_BANKS-1:0] i_w1_booked,
+    input logic                 i_tree_slot,
 
     output sb_query_t        o_query,
     input  logic             i_hazard,
@@ -307,6 +308,7 @@ module fm_valu_ctrl
       .i_scalar(red_scalar_r),
       .i_id    (writeback.id),
       .i_vd    (writeback.vd),
+      .i_slot  (i_tree_slot),
       .o_valid (tree_valid),
       .o_result(tree_result),
       .o_out_ew(tree_ew),

@@ -23,12 +23,15 @@ module fm_vbank_arbiter
     output logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] o_read_row,
 
     // W1 bookings of the current cycle, for the lane write checks
-    output logic [VRF_BANKS-1:0] o_w1_booked
+    output logic [VRF_BANKS-1:0] o_w1_booked,
+
+    // The current cycle is the one booked for a reduction result
+    output logic o_tree_slot
 );
 
-  localparam int TREE_WRITE_DELAY = REDUCE_LAUNCH_DELAY + $clog2(4 * LANES) + 2;
-  localparam int MAX_DELAY = (TREE_WRITE_DELAY > NLU_WRITE_DELAY) ? TREE_WRITE_DELAY :
-                                                                     NLU_WRITE_DELAY;
+  localparam int TREE_WRITE_DELAY = tree_write_delay(LANES);
+  localparam int MAX_DELAY = (TREE_WRITE_DELAY + 1 > NLU_WRITE_DELAY) ? TREE_WRITE_DELAY + 1 :
+                                                                         NLU_WRITE_DELAY;
   localparam int PIPES = 4;
   localparam int OPERANDS = 3;
 
@@ -102,10 +105,14 @@ module fm_vbank_arbiter
   logic [VRF_BANKS-1:0][MAX_DELAY:0] claims;
   logic [PIPES-1:0] write_wait;
 
+  logic [MAX_DELAY:0] tree_booked_r;
+  logic [MAX_DELAY:0] tree_claim;
+
   always_comb begin
     logic [VRF_BANKS-1:0][MAX_DELAY:0] busy;
     busy = booked_r;
     claims = '0;
+    tree_claim = '0;
     write_wait = '0;
 
     // NLU, multiply, then ALU, so that equal delays resolve in that order
@@ -143,12 +150,21 @@ module fm_vbank_arbiter
           write_wait[PIPE_ALU] = 1'b1;
         end
       end
-      if (i_query[PIPE_ALU].reduce_last && busy[0][TREE_WRITE_DELAY]) write_wait[PIPE_ALU] = 1'b1;
+      // A reduction result takes the next cycle when its own is booked, so
+      // that it does not wait for a stream that writes bank 0 every other cycle
+      if (i_query[PIPE_ALU].reduce_last && busy[0][TREE_WRITE_DELAY] &&
+          busy[0][TREE_WRITE_DELAY+1]) begin
+        write_wait[PIPE_ALU] = 1'b1;
+      end
       if (!write_wait[PIPE_ALU]) begin
         for (int bank = 0; bank < VRF_BANKS; bank++) begin
           claims[bank][ALU_WRITE_DELAY] |= i_query[PIPE_ALU].write_banks[bank];
         end
-        claims[0][TREE_WRITE_DELAY] |= i_query[PIPE_ALU].reduce_last;
+        if (i_query[PIPE_ALU].reduce_last) begin
+          if (busy[0][TREE_WRITE_DELAY]) tree_claim[TREE_WRITE_DELAY+1] = 1'b1;
+          else tree_claim[TREE_WRITE_DELAY] = 1'b1;
+        end
+        claims[0] |= tree_claim;
       end
     end
   end
@@ -156,7 +172,9 @@ module fm_vbank_arbiter
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       booked_r <= '0;
+      tree_booked_r <= '0;
     end else begin
+      tree_booked_r <= (tree_booked_r | tree_claim) >> 1;
       for (int bank = 0; bank < VRF_BANKS; bank++) begin
         booked_r[bank] <= (booked_r[bank] | claims[bank]) >> 1;
       end
@@ -166,6 +184,8 @@ module fm_vbank_arbiter
   for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_booked
     assign o_w1_booked[bank] = booked_r[bank][0];
   end
+
+  assign o_tree_slot = tree_booked_r[0];
 
   assign o_hazard = i_sb_hazard | read_wait | write_wait;
 
@@ -196,6 +216,11 @@ module fm_vbank_arbiter
     @(posedge i_clk) disable iff (!i_rst_n) (booked_r & claims) == '0;
   endproperty
   assert property (p_no_double_booking);
+
+  property p_tree_slot_booked;
+    @(posedge i_clk) disable iff (!i_rst_n) o_tree_slot |-> o_w1_booked[0];
+  endproperty
+  assert property (p_tree_slot_booked);
 `endif
 
 endmodule

@@ -60,6 +60,7 @@ module fm_vector
   logic [3:0] hazard;
   logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] read_row;
   logic [VRF_BANKS-1:0] w1_booked;
+  logic tree_slot;
   sb_read_update_t [3:0] read_update;
   sb_event_t [3:0] mask_read;
   sb_write_update_t [3:0] write_update;
@@ -138,7 +139,8 @@ module fm_vector
       .i_sb_hazard(sb_hazard),
       .o_hazard   (hazard),
       .o_read_row (read_row),
-      .o_w1_booked(w1_booked)
+      .o_w1_booked(w1_booked),
+      .o_tree_slot(tree_slot)
   );
 
   // ALU pipe with the mask unit and the reduction tree
@@ -152,6 +154,7 @@ module fm_vector
       .o_uop_ready   (uop_ready[PIPE_ALU]),
       .i_v0          (v0),
       .i_w1_booked   (w1_booked),
+      .i_tree_slot   (tree_slot),
       .o_query       (query[PIPE_ALU]),
       .i_hazard      (hazard[PIPE_ALU]),
       .o_read_update (read_update[PIPE_ALU]),

@@ -34,6 +34,12 @@ package fm_vector_pkg;
   // Cycles from the last group of a reduction to its launch into the tree
   localparam int REDUCE_LAUNCH_DELAY = 2;
 
+  // Cycles from the last group of a reduction to the write of its result,
+  // or one more when that cycle is already booked
+  function automatic int tree_write_delay(int lanes);
+    return REDUCE_LAUNCH_DELAY + $clog2(4 * lanes) + 2;
+  endfunction
+
   // Trap causes reported on o_vdone
   localparam logic [3:0] CAUSE_LOAD_MISALIGNED = 4'd4;
   localparam logic [3:0] CAUSE_LOAD_FAULT = 4'd5;

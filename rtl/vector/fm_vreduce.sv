@@ -17,6 +17,9 @@ module fm_vreduce
     input logic    [SB_ID_W-1:0]            i_id,
     input logic    [        4:0]            i_vd,
 
+    // The result may be written in the current cycle
+    input logic i_slot,
+
     output logic               o_valid,
     output logic [       31:0] o_result,
     output ew_e                o_out_ew,
@@ -105,10 +108,45 @@ module fm_vreduce
     end
   end
 
-  assign o_valid = result_valid_r;
-  assign o_result = result_r;
-  assign o_out_ew = result_ew_r;
-  assign o_id = result_id_r;
-  assign o_vd = result_vd_r;
+  // A result whose write cycle was taken, by another pipe or by the late
+  // result of the reduction before, waits one cycle in a register of its own
+  logic late;
+  logic late_valid_r;
+  logic [31:0] late_result_r;
+  ew_e late_ew_r;
+  logic [SB_ID_W-1:0] late_id_r;
+  logic [4:0] late_vd_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+    end else begin
+      late_valid_r <= result_valid_r && late;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (result_valid_r && late) begin
+      late_result_r <= result_r;
+      late_ew_r <= result_ew_r;
+      late_id_r <= result_id_r;
+      late_vd_r <= result_vd_r;
+    end
+  end
+
+  assign late = !i_slot || late_valid_r;
+  assign o_valid = (result_valid_r && !late) || late_valid_r;
+  assign o_result = late_valid_r ? late_result_r : result_r;
+  assign o_out_ew = late_valid_r ? late_ew_r : result_ew_r;
+  assign o_id = late_valid_r ? late_id_r : result_id_r;
+  assign o_vd = late_valid_r ? late_vd_r : result_vd_r;
+
+`ifndef SYNTHESIS
+  // The bank arbiter booked the cycle after a taken one
+  property p_late_in_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) late_valid_r |-> i_slot;
+  endproperty
+  assert property (p_late_in_slot);
+`endif
 
 endmodule

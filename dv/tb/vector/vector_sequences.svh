@@ -898,6 +898,7 @@ task automatic run_rates();
   run_dot_rate();
   run_dot_with_memory();
   run_alu_beside_dots();
+  run_reduce_beside_dots();
   run_requant_max();
   run_nlu16_beside();
   run_indexed_beside();
@@ -1205,6 +1206,34 @@ task automatic run_compare_beside();
                  overlapped, compare_groups, "issued while the stream ran, in cycles",
                  compare_first, compare_last, "stream ended in cycle", stream_last);
       end
+    end
+  end
+  drain();
+endtask
+
+// A reduction beside back-to-back dot products. Its result is one write
+// into bank 0, and the tree keeps it in the write cycles of the reduction's
+// own parity, so a last group in either bank loses at most one cycle.
+task automatic run_reduce_beside_dots();
+  localparam int DOTS = 16;
+  for (int lmul_log = 0; lmul_log < 3; lmul_log++) begin
+    for (int last_bank = 0; last_bank < 2; last_bank++) begin
+      int groups;
+      int vl;
+      groups = (2 << lmul_log) - (last_bank ? 0 : 1);
+      vl = vlmax(2, lmul_log) - (last_bank ? 0 : LANES);
+      drain();
+      for (int step = 0; step < DOTS; step++) begin
+        push_insn(make(custom0(6'b000000, 1'b1, 1 + step % 3, 4 + step % 3, 3'b000, 24 + step % 8),
+                       2, 0, VLENB / 4, 0, 0, 0));
+        if (step == 1) push_insn(make(opv(6'b000000, 1'b1, 16, 9, OPMVV, 8), 2, lmul_log, vl, 0, 0, 0));
+      end
+      watch_issues(groups, 2 * DOTS);
+      push_check($sformatf("vredsum.vs at LMUL %0d with its last group in bank %0d beside dot products",
+                           1 << lmul_log, last_bank));
+      check(alu_issues.size() == groups && alu_port_waits <= 1, $sformatf(
+            "vredsum.vs at LMUL %0d, last group in bank %0d, beside dot products: %0d of %0d groups, %0d port waits",
+            1 << lmul_log, last_bank, alu_issues.size(), groups, alu_port_waits));
     end
   end
   drain();
