@@ -61,6 +61,7 @@ module fm_vector
   logic [3:0] hazard;
   logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] read_row;
   logic [VRF_BANKS-1:0] w1_booked;
+  logic tree_slot;
   sb_read_update_t [3:0] read_update;
   sb_event_t [3:0] mask_read;
   sb_write_update_t [3:0] write_update;
@@ -153,7 +154,8 @@ module fm_vector
       .i_sb_hazard(sb_hazard),
       .o_hazard   (hazard),
       .o_read_row (read_row),
-      .o_w1_booked(w1_booked)
+      .o_w1_booked(w1_booked),
+      .o_tree_slot(tree_slot)
   );
 
   // ALU pipe with the mask unit and the reduction tree
@@ -166,6 +168,8 @@ module fm_vector
       .i_uop         (uop),
       .o_uop_ready   (uop_ready[PIPE_ALU]),
       .i_v0          (v0),
+      .i_w1_booked   (w1_booked),
+      .i_tree_slot   (tree_slot),
       .o_query       (query[PIPE_ALU]),
       .i_hazard      (hazard[PIPE_ALU]),
       .o_read_update (read_update[PIPE_ALU]),
@@ -395,12 +399,13 @@ module fm_vector
   endproperty
   assert property (p_idle_exact);
 
-  // An arithmetic write reaches a bank only in a cycle that was booked for it
+  // An arithmetic write reaches a bank only in a cycle that was booked for it.
+  // Mask words go in unbooked cycles, which the ALU controller checks.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_booking_checks
     for (genvar bank = 0; bank < VRF_BANKS; bank++) begin : g_bank
       logic arithmetic_write;
       assign arithmetic_write =
-          ((alu_write[lane].bits != '0) && (alu_write[lane].addr[0] == 1'(bank))) ||
+          ((alu_write[lane].bits != '0) && !alu_write_mask && (alu_write[lane].addr[0] == 1'(bank))) ||
           ((mul_write[lane].bits != '0) && (mul_write[lane].addr[0] == 1'(bank))) ||
           ((nlu_write[lane].bits != '0) && (nlu_write[lane].addr[0] == 1'(bank))) ||
           ((lane == 0) && (alu_scalar_write.bits != '0) && (alu_scalar_write.addr[0] == 1'(bank)));
