@@ -36,7 +36,7 @@ test-vector: $(foreach config,$(VECTOR_CONFIGS),$(VECTOR_BUILD)/$(config)/Vtb_ve
 	      +verilator+seed+$$seed > $$log 2>&1 || status=1; \
 	    line=$$(grep -E '^vector: [0-9]+ passed' $$log | tail -1); \
 	    if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
-	    grep -E 'FAIL|Assertion|rate|softmax row' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
+	    grep -E 'FAIL|Assertion|rate|softmax row|load behind a store' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
 	    passed=$$((passed + $$(echo "$$line" | awk '{print $$2 + 0}'))); \
 	    failed=$$((failed + $$(echo "$$line" | awk '{print $$4 + 0}'))); \
 	  done; \

@@ -326,6 +326,23 @@ package fm_vector_pkg;
     logic [3:0]           be;
     logic [31:0]          wdata;
     logic                 remote;
+    logic                 store;
+    logic                 slot;
   } lsu_entry_t;
+
+  // Memory instruction in the load-store unit, with the fields that the
+  // generator and the commit rows derive from its micro-op
+  typedef struct packed {
+    uop_t                   uop;
+    logic [1:0]             size_log;
+    logic [8:0]             evl;
+    logic                   word_mode;
+    logic [1:0]             offset;
+    logic [LSU_BATCH_W-1:0] batch_first;
+    logic [LSU_BATCH_W-1:0] batch_end;
+    logic [LSU_BATCH_W-1:0] group_end;
+    logic [2:0]             window;
+    logic                   flush;
+  } lsu_context_t;
 
 endpackage

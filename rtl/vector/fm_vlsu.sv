@@ -1,10 +1,12 @@
 // Vector load-store unit
 //
-// We work one memory instruction at a time. The generator cuts it into
-// batches, the port queues send one request per lane and batch, and the
-// commit rows put responses back in order before they reach the register
-// file. Unit-stride accesses that cannot fault move whole words and realign
-// bytes across lanes, and every other access moves one element per lane.
+// Up to two memory instructions are in the unit: one in the generator, which
+// cuts it into batches for the lane port queues, and an older one that drains
+// its requests and commits its rows. A new instruction enters the generator
+// unless it or the older one is serialized, or one of them stores and their
+// word ranges meet while the older one still has requests queued. The shared
+// commit rows put responses back in program order before they reach the
+// register file.
 module fm_vlsu
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -62,38 +64,30 @@ module fm_vlsu
 );
 
   localparam int VLEN = LANES * LANE_VREG_BITS;
-  localparam int LANE_W = $clog2(LANES);
   localparam int GROUP_BYTES = 4 * LANES;
   localparam int GROUP_BYTES_W = $clog2(GROUP_BYTES);
+  localparam int LANE_W = $clog2(LANES);
   localparam int BATCH_W = LSU_BATCH_W;
   localparam int INDEX_W = LSU_INDEX_W;
+  // Fast-path ranges lie in the local shared memory, so we compare offsets
+  localparam int OFFSET_W = $clog2(TCDM_BYTES);
+  localparam int WORD_W = OFFSET_W - 2;
 
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_INIT,
-    ST_MASK,
-    ST_RUN,
-    ST_FLUSH,
-    ST_DRAIN,
-    ST_DONE
-  } state_e;
+  typedef enum logic [1:0] {
+    GEN_IDLE,
+    GEN_INIT,
+    GEN_MASK,
+    GEN_RUN
+  } generate_state_e;
 
-  // Instruction context
-  state_e state_r;
-  uop_t current_r;
-  logic [VLEN-1:0] mask_r;
-  logic stop_r;
-  logic [1:0] size_log;
-  logic [1:0] index_log;
-  logic [8:0] evl;
-  logic word_mode;
-  logic load;
-  logic [1:0] offset;
-  logic [BATCH_W-1:0] batch_first;
-  logic [BATCH_W-1:0] batch_end;
-  logic [BATCH_W-1:0] group_end;
-  logic [2:0] window;
+  typedef enum logic [1:0] {
+    DRAIN_IDLE,
+    DRAIN_BUSY,
+    DRAIN_ABORT,
+    DRAIN_DONE
+  } drain_state_e;
 
+  // Input queue
   logic fifo_valid;
   uop_t fifo_uop;
   logic fifo_pop;
@@ -114,61 +108,140 @@ module fm_vlsu
       .o_count(unused_count)
   );
 
-  assign size_log = (current_r.mem_kind == MEM_MASK) ? 2'd0 : 2'(current_r.ew - 1'b1);
-  assign index_log = 2'(current_r.index_sew);
-  assign evl = (current_r.mem_kind == MEM_MASK) ? 9'((current_r.vl + 9'd7) >> 3) : 9'(current_r.vl);
-  assign word_mode = (current_r.mem_kind inside {MEM_UNIT, MEM_MASK}) && !current_r.serial;
-  assign load = !current_r.store;
-  assign offset = word_mode ? current_r.scalar[1:0] : 2'd0;
-
-  // Batch ranges: element groups in word mode, groups of LANES elements otherwise
-  always_comb begin
+  // Fields derived once per instruction. Batches are element groups in word
+  // mode and groups of LANES elements otherwise.
+  function automatic lsu_context_t derive(uop_t uop);
+    lsu_context_t derived;
     logic [INDEX_W-1:0] first_byte;
     logic [INDEX_W-1:0] end_byte;
-    first_byte = INDEX_W'(current_r.vstart) << size_log;
-    end_byte   = INDEX_W'(evl) << size_log;
-    group_end  = BATCH_W'((end_byte + INDEX_W'(GROUP_BYTES - 1)) >> GROUP_BYTES_W);
-    if (word_mode) begin
-      batch_first = BATCH_W'(first_byte >> GROUP_BYTES_W);
-      batch_end = BATCH_W'((end_byte + INDEX_W'(offset) + INDEX_W'(GROUP_BYTES - 1)) >> GROUP_BYTES_W);
-    end else begin
-      batch_first = '0;
-      batch_end   = BATCH_W'((INDEX_W'(evl) + INDEX_W'(LANES - 1)) >> LANE_W);
-    end
-    if (INDEX_W'(current_r.vstart) >= INDEX_W'(evl)) begin
-      batch_first = '0;
-      batch_end   = '0;
-    end
-  end
-
-  // A serialized indexed load that overwrites its own indices takes one row
-  // at a time, so no element past a failing one is ever written
-  always_comb begin
     logic overlap;
     vrange_t data_regs;
     vrange_t index_regs;
-    data_regs.lo = VFRONT_W'({current_r.vd, 1'b0});
-    data_regs.hi = data_regs.lo + VFRONT_W'({current_r.data_regs, 1'b0});
-    index_regs.lo = VFRONT_W'({current_r.vs2, 1'b0});
-    index_regs.hi = index_regs.lo + VFRONT_W'({current_r.index_regs, 1'b0});
+    derived.uop = uop;
+    derived.size_log = (uop.mem_kind == MEM_MASK) ? 2'd0 : 2'(uop.ew - 1'b1);
+    derived.evl = (uop.mem_kind == MEM_MASK) ? 9'((uop.vl + 9'd7) >> 3) : 9'(uop.vl);
+    derived.word_mode = (uop.mem_kind inside {MEM_UNIT, MEM_MASK}) && !uop.serial;
+    derived.offset = derived.word_mode ? uop.scalar[1:0] : 2'd0;
+
+    first_byte = INDEX_W'(uop.vstart) << derived.size_log;
+    end_byte = INDEX_W'(derived.evl) << derived.size_log;
+    derived.group_end = BATCH_W'((end_byte + INDEX_W'(GROUP_BYTES - 1)) >> GROUP_BYTES_W);
+    if (derived.word_mode) begin
+      derived.batch_first = BATCH_W'(first_byte >> GROUP_BYTES_W);
+      derived.batch_end = BATCH_W'((end_byte + INDEX_W'(derived.offset) +
+                                    INDEX_W'(GROUP_BYTES - 1)) >> GROUP_BYTES_W);
+    end else begin
+      derived.batch_first = '0;
+      derived.batch_end   = BATCH_W'((INDEX_W'(derived.evl) + INDEX_W'(LANES - 1)) >> LANE_W);
+    end
+    if (INDEX_W'(uop.vstart) >= INDEX_W'(derived.evl)) begin
+      derived.batch_first = '0;
+      derived.batch_end   = '0;
+    end
+
+    // A serialized indexed load that overwrites its own indices takes one
+    // row at a time, so no element past a failing one is ever written
+    data_regs.lo = VFRONT_W'({uop.vd, 1'b0});
+    data_regs.hi = data_regs.lo + VFRONT_W'({uop.data_regs, 1'b0});
+    index_regs.lo = VFRONT_W'({uop.vs2, 1'b0});
+    index_regs.hi = index_regs.lo + VFRONT_W'({uop.index_regs, 1'b0});
     overlap = (data_regs.lo < index_regs.hi) && (index_regs.lo < data_regs.hi);
-    window = (current_r.serial && load && current_r.mem_kind inside {MEM_INDEXED, MEM_ORDERED} &&
-              overlap) ? 3'd1 : 3'(LSU_ROWS);
+    derived.window = (uop.serial && !uop.store && uop.mem_kind inside {MEM_INDEXED, MEM_ORDERED} &&
+                      overlap) ? 3'd1 : 3'(LSU_ROWS);
+
+    // An unaligned word-mode load writes its last group after its last row
+    derived.flush = !uop.store && derived.word_mode && (derived.offset != '0) &&
+        (derived.batch_end == derived.group_end) && (derived.batch_end != derived.batch_first);
+    return derived;
+  endfunction
+
+  // Word range of a fast-path access inside the local shared memory. The
+  // strided span (vl - 1) * stride is taken modulo the shared-memory size,
+  // which is exact for a range that lies inside it. Only the address fields
+  // of the context are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic void word_range_of(input lsu_context_t access, input logic [OFFSET_W-1:0] span,
+                                        output logic [WORD_W-1:0] low,
+                                        output logic [WORD_W-1:0] high);
+    logic [OFFSET_W-1:0] base;
+    logic [OFFSET_W-1:0] low_offset;
+    logic [OFFSET_W-1:0] high_offset;
+    logic [ INDEX_W-1:0] first_byte;
+    logic [ INDEX_W-1:0] end_byte;
+    base = access.uop.scalar[OFFSET_W-1:0];
+    first_byte = INDEX_W'(access.uop.vstart) << access.size_log;
+    end_byte = INDEX_W'(access.evl) << access.size_log;
+    if (access.uop.mem_kind == MEM_STRIDED) begin
+      low_offset  = access.uop.stride[31] ? span : '0;
+      high_offset = access.uop.stride[31] ? '0 : span;
+    end else begin
+      low_offset  = OFFSET_W'(first_byte);
+      high_offset = OFFSET_W'(end_byte) - 1'b1;
+    end
+    low  = WORD_W'((base + low_offset) >> 2);
+    high = WORD_W'((base + high_offset) >> 2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode stage. The head of the input queue goes straight into an empty
+  // unit, and otherwise waits here with its range worked out. A unit-stride
+  // range is ready with the decode register and a strided one a cycle later,
+  // after its span.
+  lsu_context_t fifo_context;
+  logic [OFFSET_W-1:0] fifo_span;
+  logic [WORD_W-1:0] fifo_low;
+  logic [WORD_W-1:0] fifo_high;
+  logic next_valid_r;
+  logic next_ranged_r;
+  lsu_context_t next_r;
+  logic [OFFSET_W-1:0] next_span_r;
+  logic [WORD_W-1:0] next_low;
+  logic [WORD_W-1:0] next_high;
+  logic [WORD_W-1:0] next_low_r;
+  logic [WORD_W-1:0] next_high_r;
+  logic next_empty;
+
+  always_comb begin
+    fifo_context = derive(fifo_uop);
+    fifo_span = OFFSET_W'(OFFSET_W'(9'(fifo_uop.vl - 1'b1)) * fifo_uop.stride[OFFSET_W-1:0]);
+    word_range_of(fifo_context, fifo_span, fifo_low, fifo_high);
+    word_range_of(next_r, next_span_r, next_low, next_high);
   end
+
+  assign next_empty = (next_r.batch_first == next_r.batch_end);
+
+  // Instruction slots
+  generate_state_e gen_state_r;
+  drain_state_e drain_state_r;
+  logic gen_slot_r;
+  logic drain_slot_r;
+  lsu_context_t [1:0] context_r;
+  logic [1:0][OFFSET_W-1:0] span_r;
+  logic [1:0][WORD_W-1:0] range_low_r;
+  logic [1:0][WORD_W-1:0] range_high_r;
+  logic [1:0] range_empty_r;
+  logic [1:0] range_valid_r;
+  logic [VLEN-1:0] mask_r;
+  lsu_context_t gen_context;
+  logic [SB_ID_W-1:0] drain_id;
+  logic drain_serial;
+
+  assign gen_context  = context_r[gen_slot_r];
+  assign drain_id     = context_r[drain_slot_r].uop.id;
+  assign drain_serial = context_r[drain_slot_r].uop.serial;
 
   logic start;
   logic mask_phase;
   logic run;
 
-  assign start = (state_r == ST_INIT);
-  assign mask_phase = (state_r == ST_MASK);
-  assign run = (state_r == ST_RUN) && !stop_r;
+  assign mask_phase = (gen_state_r == GEN_MASK);
+  assign run = (gen_state_r == GEN_RUN);
 
   // Generator
   logic abort;
   logic generate_idle;
   logic batch_valid;
-  logic [LSU_ROW_W-1:0] batch_row;
+  logic [BATCH_W-1:0] batch;
   logic [LANES-1:0] batch_push;
   lsu_entry_t [LANES-1:0] batch_entry;
   logic [LANES-1:0][3:0] batch_bytes;
@@ -187,17 +260,17 @@ module fm_vlsu
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_cluster_id (i_cluster_id),
-      .i_uop        (current_r),
+      .i_uop        (gen_context.uop),
       .i_mask       (mask_r),
-      .i_size_log   (size_log),
-      .i_index_log  (index_log),
-      .i_evl        (evl),
-      .i_word_mode  (word_mode),
-      .i_offset     (offset),
-      .i_batch_first(batch_first),
-      .i_batch_end  (batch_end),
-      .i_group_end  (group_end),
-      .i_start      (start),
+      .i_size_log   (gen_context.size_log),
+      .i_index_log  (2'(gen_context.uop.index_sew)),
+      .i_evl        (gen_context.evl),
+      .i_word_mode  (gen_context.word_mode),
+      .i_offset     (gen_context.offset),
+      .i_batch_first(gen_context.batch_first),
+      .i_batch_end  (gen_context.batch_end),
+      .i_group_end  (gen_context.group_end),
+      .i_start      (gen_state_r == GEN_INIT),
       .i_mask_phase (mask_phase),
       .i_run        (run),
       .i_abort      (abort),
@@ -213,7 +286,7 @@ module fm_vlsu
       .i_pmp_addr   (i_pmp_addr),
       .i_priv_user  (i_priv_user),
       .o_batch_valid(batch_valid),
-      .o_row        (batch_row),
+      .o_batch      (batch),
       .o_push       (batch_push),
       .o_entry      (batch_entry),
       .o_bytes      (batch_bytes),
@@ -228,19 +301,35 @@ module fm_vlsu
   logic [LANES-1:0] queue_ready;
   logic row_free;
   logic [LANES-1:0] push;
+  logic [LSU_ROW_W-1:0] alloc_row;
+  lsu_entry_t [LANES-1:0] push_entry;
 
   always_comb begin
     can_push = row_free;
     for (int lane = 0; lane < LANES; lane++) begin
       if (batch_push[lane] && !queue_ready[lane]) can_push = 1'b0;
+      push_entry[lane] = batch_entry[lane];
+      push_entry[lane].row = alloc_row;
+      push_entry[lane].slot = gen_slot_r;
     end
     push = batch_push & {LANES{batch_valid && can_push}};
   end
+
+  // The oldest instruction sets the order rules of the port queues. When it
+  // is serialized it is alone in the unit.
+  logic drain_busy;
+  logic oldest_slot;
+  logic oldest_store;
+
+  assign drain_busy   = (drain_state_r inside {DRAIN_BUSY, DRAIN_ABORT});
+  assign oldest_slot  = drain_busy ? drain_slot_r : gen_slot_r;
+  assign oldest_store = context_r[oldest_slot].uop.store;
 
   // Port queues
   logic error_pending;
   logic [LANES-1:0] rsp_valid;
   logic [LANES-1:0][LSU_ROW_W-1:0] rsp_row;
+  logic queues_empty;
   logic drained;
 
   fm_vlsu_port #(
@@ -249,12 +338,13 @@ module fm_vlsu
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_core_id       (i_core_id),
-      .i_store         (current_r.store),
-      .i_serial        (current_r.serial),
-      .i_ordered       (current_r.mem_kind == MEM_ORDERED),
+      .i_store         (oldest_store),
+      .i_serial        (context_r[oldest_slot].uop.serial),
+      .i_ordered       (context_r[oldest_slot].uop.mem_kind == MEM_ORDERED),
       .i_push          (push),
-      .i_entry         (batch_entry),
+      .i_entry         (push_entry),
       .o_queue_ready   (queue_ready),
+      .o_queues_empty  (queues_empty),
       .i_abort         (abort),
       .i_error_pending (error_pending),
       .o_tcdm_req_valid(o_tcdm_req_valid),
@@ -273,7 +363,9 @@ module fm_vlsu
 
   // Response rows and register-file writes
   logic commit;
+  logic commit_slot;
   logic rows_empty;
+  logic [1:0] slot_busy;
   logic [VSTART_W-1:0] error_index;
   logic [31:0] error_tval;
 
@@ -282,33 +374,27 @@ module fm_vlsu
   ) u_commit (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_id            (current_r.id),
-      .i_vd            (current_r.vd),
-      .i_group_first   (current_r.group_first),
-      .i_store         (current_r.store),
-      .i_serial        (current_r.serial),
-      .i_size_log      (size_log),
-      .i_word_mode     (word_mode),
-      .i_offset        (offset),
-      .i_batch_first   (batch_first),
-      .i_batch_end     (batch_end),
-      .i_window        (window),
+      .i_context       (context_r),
       .i_start         (start),
-      .i_run           (run),
-      .i_flush         (state_r == ST_FLUSH),
+      .i_align         (start && start_context.uop.serial),
       .i_allocate      (batch_valid && can_push),
-      .i_row           (batch_row),
+      .i_slot          (gen_slot_r),
+      .i_batch         (batch),
+      .i_window        (gen_context.window),
       .i_push          (batch_push),
       .i_entry         (batch_entry),
       .i_bytes         (batch_bytes),
+      .o_alloc_row     (alloc_row),
       .o_row_free      (row_free),
       .o_empty         (rows_empty),
+      .o_slot_busy     (slot_busy),
       .i_tcdm_rsp_valid(rsp_valid),
       .i_tcdm_rsp_row  (rsp_row),
       .i_tcdm_rsp      (i_tcdm_rsp),
       .i_ni_rsp_valid  (i_ni_rsp_valid),
       .i_ni_rsp        (i_ni_rsp),
       .o_commit        (commit),
+      .o_commit_slot   (commit_slot),
       .o_abort         (abort),
       .o_error_pending (error_pending),
       .o_error_index   (error_index),
@@ -317,91 +403,202 @@ module fm_vlsu
       .o_write_update  (o_write_update)
   );
 
-  // Fault record
-  logic fault_r;
-  logic [3:0] cause_r;
-  logic [VSTART_W-1:0] fault_index_r;
-  logic [31:0] tval_r;
+  // Entry rules. The generator hands its instruction over to the drain side
+  // once every batch is in the queues and the drain side is free, and a new
+  // instruction can start in the same cycle.
+  logic gen_busy;
+  logic drain_free;
+  logic handover;
+  logic older_valid;
+  logic older_slot;
+  logic older_serial;
+  logic older_store;
+  logic overlap;
 
-  // Control
-  logic flush_needed;
-  logic finished;
+  assign gen_busy = (gen_state_r != GEN_IDLE);
+  assign drain_free = !drain_busy;
+  assign handover = run && generate_idle && drain_free;
+  assign older_valid = handover || drain_busy;
+  assign older_slot = handover ? gen_slot_r : drain_slot_r;
+  assign older_serial = context_r[older_slot].uop.serial;
+  assign older_store = context_r[older_slot].uop.store;
+  assign overlap = !range_empty_r[older_slot] && !next_empty &&
+      (next_low_r <= range_high_r[older_slot]) && (range_low_r[older_slot] <= next_high_r);
 
-  assign flush_needed = load && word_mode && (offset != '0) && (batch_end == group_end) &&
-      (batch_end != batch_first);
-  assign finished = generate_idle && rows_empty && !commit;
-  assign fifo_pop = (state_r == ST_IDLE || state_r == ST_DONE) && fifo_valid;
+  // An instruction from the decode register checks the older one. One from
+  // the queue head starts only into an empty unit.
+  logic start_next;
+  logic start_direct;
+  lsu_context_t start_context;
+  logic [OFFSET_W-1:0] start_span;
+
+  always_comb begin
+    start_next = next_valid_r && (!gen_busy || handover);
+    if (next_r.uop.serial) begin
+      start_next &= !gen_busy && drain_free;
+    end else if (older_valid) begin
+      if (older_serial) begin
+        start_next = 1'b0;
+      end else if (older_store || next_r.uop.store) begin
+        start_next &= next_ranged_r && (!overlap || queues_empty);
+      end
+    end
+  end
+
+  assign start_direct = fifo_valid && !next_valid_r && !gen_busy && drain_free;
+  assign start = start_next || start_direct;
+  assign start_context = start_direct ? fifo_context : next_r;
+  assign start_span = start_direct ? fifo_span : next_span_r;
+  assign fifo_pop = fifo_valid && (!next_valid_r || start_next);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= ST_IDLE;
-      stop_r  <= 1'b0;
-      fault_r <= 1'b0;
+      next_valid_r  <= 1'b0;
+      next_ranged_r <= 1'b0;
     end else begin
-      unique case (state_r)
-        ST_IDLE:  if (fifo_pop) state_r <= ST_INIT;
-        ST_INIT:  state_r <= current_r.masked ? ST_MASK : ST_RUN;
-        ST_MASK:  if (!i_hazard) state_r <= ST_RUN;
-        ST_RUN: begin
-          if (abort) state_r <= ST_DRAIN;
-          else if (finished) state_r <= flush_needed ? ST_FLUSH : ST_DONE;
-        end
-        ST_FLUSH: state_r <= ST_DONE;
-        ST_DRAIN: if (drained) state_r <= ST_DONE;
-        default:  state_r <= fifo_pop ? ST_INIT : ST_IDLE;
-      endcase
-
-      if (start) begin
-        stop_r  <= 1'b0;
-        fault_r <= 1'b0;
-      end
-      if (gen_fault && !abort) fault_r <= 1'b1;
-      if (abort) begin
-        stop_r  <= 1'b1;
-        fault_r <= 1'b1;
+      if (fifo_pop && !start_direct) begin
+        next_valid_r  <= 1'b1;
+        next_ranged_r <= (fifo_uop.mem_kind != MEM_STRIDED);
+      end else if (start_next) begin
+        next_valid_r <= 1'b0;
+      end else if (next_valid_r) begin
+        next_ranged_r <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_pop) current_r <= fifo_uop;
+    if (fifo_pop && !start_direct) begin
+      next_r <= fifo_context;
+      next_span_r <= fifo_span;
+      next_low_r <= fifo_low;
+      next_high_r <= fifo_high;
+    end else if (next_valid_r && !next_ranged_r) begin
+      next_low_r  <= next_low;
+      next_high_r <= next_high;
+    end
+  end
+
+  // The range of a started instruction is kept for the next one to check,
+  // worked out in the cycle after the start. No younger instruction checks
+  // it before then, because the generator is busy with the started one.
+  logic range_pending_r;
+  logic [WORD_W-1:0] slot_low;
+  logic [WORD_W-1:0] slot_high;
+
+  always_comb word_range_of(gen_context, span_r[gen_slot_r], slot_low, slot_high);
+
+  // Slot control
+  logic slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gen_state_r <= GEN_IDLE;
+      drain_state_r <= DRAIN_IDLE;
+      slot_r <= 1'b0;
+      gen_slot_r <= 1'b0;
+      range_pending_r <= 1'b0;
+      range_valid_r <= '0;
+      drain_slot_r <= 1'b0;
+    end else begin
+      if (abort) begin
+        // Only a serialized instruction aborts, and it is alone
+        gen_state_r   <= GEN_IDLE;
+        drain_state_r <= DRAIN_ABORT;
+        if (gen_busy) drain_slot_r <= gen_slot_r;
+      end else begin
+        unique case (gen_state_r)
+          GEN_IDLE: if (start) gen_state_r <= GEN_INIT;
+          GEN_INIT: gen_state_r <= gen_context.uop.masked ? GEN_MASK : GEN_RUN;
+          GEN_MASK: if (!i_hazard) gen_state_r <= GEN_RUN;
+          default: begin
+            if (handover) gen_state_r <= start ? GEN_INIT : GEN_IDLE;
+          end
+        endcase
+
+        unique case (drain_state_r)
+          DRAIN_BUSY: if (!slot_busy[drain_slot_r]) drain_state_r <= DRAIN_DONE;
+          DRAIN_ABORT: if (drained) drain_state_r <= DRAIN_DONE;
+          default: drain_state_r <= handover ? DRAIN_BUSY : DRAIN_IDLE;
+        endcase
+        if (handover) drain_slot_r <= gen_slot_r;
+      end
+
+      if (start) begin
+        gen_slot_r <= slot_r;
+        slot_r <= !slot_r;
+        range_valid_r[slot_r] <= 1'b0;
+      end
+      range_pending_r <= start;
+      if (range_pending_r) range_valid_r[gen_slot_r] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (start) begin
+      context_r[slot_r] <= start_context;
+      span_r[slot_r] <= start_span;
+    end
+    if (range_pending_r) begin
+      range_low_r[gen_slot_r]   <= slot_low;
+      range_high_r[gen_slot_r]  <= slot_high;
+      range_empty_r[gen_slot_r] <= (gen_context.batch_first == gen_context.batch_end);
+    end
     if (mask_phase && !i_hazard) begin
       for (int word = 0; word < VLEN / 32; word++) begin
         mask_r[32*word+:32] <= i_v0[word%LANES][word/LANES];
       end
     end
+  end
 
+  // Fault record of the serialized instruction
+  logic fault_r;
+  logic [3:0] cause_r;
+  logic [VSTART_W-1:0] fault_index_r;
+  logic [31:0] tval_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fault_r <= 1'b0;
+    end else begin
+      if (start) fault_r <= 1'b0;
+      if (gen_fault || abort) fault_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (gen_fault && !abort) begin
       cause_r <= gen_fault_cause;
       fault_index_r <= gen_fault_index;
       tval_r <= gen_fault_tval;
     end
     if (abort) begin
-      cause_r <= current_r.store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
+      cause_r <= oldest_store ? CAUSE_STORE_FAULT : CAUSE_LOAD_FAULT;
       fault_index_r <= error_index;
       tval_r <= error_tval;
     end
   end
 
-  // Completion
+  // Completion, in program order from the drain side
   always_comb begin
     o_mask_read.valid = mask_phase && !i_hazard;
-    o_mask_read.id = current_r.id;
-    o_done.valid = (state_r == ST_DONE);
-    o_done.id = current_r.id;
+    o_mask_read.id = gen_context.uop.id;
+    o_done.valid = (drain_state_r == DRAIN_DONE);
+    o_done.id = drain_id;
     o_done_info = '0;
     o_done_info.fault = fault_r;
     o_done_info.cause = cause_r;
     o_done_info.index = fault_index_r;
     o_done_info.tval = tval_r;
-    o_retire = (state_r == ST_DONE);
+    o_retire = (drain_state_r == DRAIN_DONE);
   end
 
   // Micro-op fields of the arithmetic pipes
   logic unused_fields;
-  assign unused_fields = ^{current_r.pipe, current_r.op, current_r.vs1, current_r.vs1_vector,
-                           current_r.vs2_used, current_r.vd_read, current_r.dest_kind,
-                           current_r.group_end, current_r.scalar_result, unused_count};
+  assign unused_fields = ^{next_r.uop.pipe, next_r.uop.op, next_r.uop.vs1, next_r.uop.vs1_vector,
+                           next_r.uop.vs2_used, next_r.uop.vd_read, next_r.uop.dest_kind,
+                           next_r.uop.group_end, next_r.uop.scalar_result, unused_count,
+                           rows_empty, commit, fifo_uop.stride[31:OFFSET_W], gen_context.flush};
 
 `ifndef SYNTHESIS
   property p_uop_handshake;
@@ -409,10 +606,49 @@ module fm_vlsu
   endproperty
   assert property (p_uop_handshake);
 
-  property p_done_drained;
-    @(posedge i_clk) disable iff (!i_rst_n) o_done.valid |-> drained;
+  // At most two instructions, in different slots
+  property p_two_slots;
+    @(posedge i_clk) disable iff (!i_rst_n) gen_busy && drain_busy |-> gen_slot_r != drain_slot_r;
   endproperty
-  assert property (p_done_drained);
+  assert property (p_two_slots);
+
+  // The older instruction's range is ready when a younger one checks it
+  property p_range_ready;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        start_next && older_valid && !older_serial && (older_store || next_r.uop.store) |->
+        range_valid_r[older_slot];
+  endproperty
+  assert property (p_range_ready);
+
+  property p_start_free;
+    @(posedge i_clk) disable iff (!i_rst_n) start |-> !gen_busy || handover;
+  endproperty
+  assert property (p_start_free);
+
+  // A serialized instruction never shares the unit
+  property p_serial_alone;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        gen_busy && drain_busy |-> !gen_context.uop.serial && !drain_serial;
+  endproperty
+  assert property (p_serial_alone);
+
+  // Rows commit in program order: a row of the younger instruction only once
+  // the older one has none left
+  property p_commit_in_order;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        commit && (commit_slot != oldest_slot) |-> !slot_busy[oldest_slot];
+  endproperty
+  assert property (p_commit_in_order);
+
+  property p_done_rows_committed;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done.valid |-> !slot_busy[drain_slot_r];
+  endproperty
+  assert property (p_done_rows_committed);
+
+  property p_abort_drained;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done.valid && drain_serial |-> drained && rows_empty;
+  endproperty
+  assert property (p_abort_drained);
 `endif
 
 endmodule

@@ -1,11 +1,12 @@
 // Response rows and register-file writes of the vector load-store unit
 //
 // Each batch owns one of four rows from the time it is offered to the port
-// queues until it commits. Responses fill the row by port for shared memory
-// and by element tag for the network interface, and rows commit strictly in
-// batch order, so the write front that chaining sees only covers a completed
-// prefix. The first error response of a serialized instruction stops the
-// commit at its element.
+// queues until it commits. Rows are taken and committed as a ring, so the
+// rows of two memory instructions commit in program order, and every row
+// remembers its instruction's slot and batch number. Responses fill a row by
+// port for shared memory and by element tag for the network interface. The
+// first error response of a serialized instruction stops the commit at its
+// element.
 module fm_vlsu_commit
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -15,31 +16,26 @@ module fm_vlsu_commit
     input logic i_clk,
     input logic i_rst_n,
 
-    // Instruction context
-    input logic [    SB_ID_W-1:0] i_id,
-    input logic [            4:0] i_vd,
-    input logic [    GROUP_W-1:0] i_group_first,
-    input logic                   i_store,
-    input logic                   i_serial,
-    input logic [            1:0] i_size_log,
-    input logic                   i_word_mode,
-    input logic [            1:0] i_offset,
-    input logic [LSU_BATCH_W-1:0] i_batch_first,
-    input logic [LSU_BATCH_W-1:0] i_batch_end,
-    input logic [            2:0] i_window,
+    // Both instruction slots
+    input lsu_context_t [1:0] i_context,
 
+    // A serialized instruction starts with the ring at row 0, so that a
+    // network tag (the element index) names its row
     input logic i_start,
-    input logic i_run,
-    input logic i_flush,
+    input logic i_align,
 
     // Row allocation when a batch enters the port queues
-    input  logic                            i_allocate,
-    input  logic       [LSU_ROW_W-1:0]      i_row,
-    input  logic       [    LANES-1:0]      i_push,
-    input  lsu_entry_t [    LANES-1:0]      i_entry,
-    input  logic       [    LANES-1:0][3:0] i_bytes,
-    output logic                            o_row_free,
-    output logic                            o_empty,
+    input  logic                              i_allocate,
+    input  logic                              i_slot,
+    input  logic       [LSU_BATCH_W-1:0]      i_batch,
+    input  logic       [            2:0]      i_window,
+    input  logic       [      LANES-1:0]      i_push,
+    input  lsu_entry_t [      LANES-1:0]      i_entry,
+    input  logic       [      LANES-1:0][3:0] i_bytes,
+    output logic       [  LSU_ROW_W-1:0]      o_alloc_row,
+    output logic                              o_row_free,
+    output logic                              o_empty,
+    output logic       [            1:0]      o_slot_busy,
 
     input logic         [LANES-1:0]                i_tcdm_rsp_valid,
     input logic         [LANES-1:0][LSU_ROW_W-1:0] i_tcdm_rsp_row,
@@ -48,6 +44,7 @@ module fm_vlsu_commit
     input ni_word_rsp_t                            i_ni_rsp,
 
     output logic o_commit,
+    output logic o_commit_slot,
     output logic o_abort,
     output logic o_error_pending,
     output logic [VSTART_W-1:0] o_error_index,
@@ -64,63 +61,104 @@ module fm_vlsu_commit
   localparam int BATCH_W = LSU_BATCH_W;
   localparam int INDEX_W = LSU_INDEX_W;
 
-  logic load;
-
-  assign load = !i_store;
-
   // Rows
   logic [ROWS-1:0] row_allocated_r;
   logic [ROW_W:0] rows_in_use_r;
+  logic [ROW_W-1:0] alloc_row_r;
+  logic [ROW_W-1:0] commit_row_r;
+  logic [ROWS-1:0] row_slot_r;
+  logic [ROWS-1:0][BATCH_W-1:0] row_batch_r;
   logic [ROWS-1:0][LANES-1:0] expected_r;
   logic [ROWS-1:0][LANES-1:0] arrived_r;
   logic [ROWS-1:0][LANES-1:0] error_r;
   logic [ROWS-1:0][LANES-1:0][31:0] rdata_r;
   logic [ROWS-1:0][LANES-1:0][31:0] row_addr_r;
   logic [ROWS-1:0][LANES-1:0][3:0] row_bytes_r;
+  logic aborted_r;
 
-  logic [BATCH_W-1:0] commit_batch_r;
+  // The last group of an unaligned word-mode load is written in a cycle of
+  // its own after the last commit, and no row commits in that cycle
+  logic flush_r;
+  logic flush_slot_r;
+
   logic [ROW_W-1:0] commit_row;
-  logic [ROW_W-1:0] alloc_row;
+  logic [BATCH_W-1:0] commit_batch;
+  logic commit_slot;
+  lsu_context_t owner;
+  logic load;
   logic row_complete;
   logic allocate;
   logic [ROW_W-1:0] ni_row;
   logic [LANE_W-1:0] ni_slot;
 
-  assign commit_row = ROW_W'(commit_batch_r);
-  assign alloc_row = i_row;
+  assign commit_row = commit_row_r;
+  assign commit_batch = row_batch_r[commit_row];
+  assign commit_slot = row_slot_r[commit_row];
+  assign owner = i_context[flush_r?flush_slot_r : commit_slot];
+  assign load = !owner.uop.store;
   assign row_complete = row_allocated_r[commit_row] &&
       ((expected_r[commit_row] & ~arrived_r[commit_row]) == '0);
-  assign o_commit = i_run && row_complete;
+  assign o_commit = !flush_r && row_complete;
+  assign o_commit_slot = commit_slot;
   assign allocate = i_allocate && !o_abort;
   assign ni_row = ROW_W'(i_ni_rsp.tag >> LANE_W);
   assign ni_slot = LANE_W'(i_ni_rsp.tag);
+  assign o_alloc_row = alloc_row_r;
   assign o_row_free = (rows_in_use_r < (ROW_W + 1)'(i_window));
   assign o_empty = (rows_in_use_r == '0);
+
+  always_comb begin
+    o_slot_busy = '0;
+    for (int row = 0; row < ROWS; row++) begin
+      if (row_allocated_r[row]) o_slot_busy[row_slot_r[row]] = 1'b1;
+    end
+    if (flush_r) o_slot_busy[flush_slot_r] = 1'b1;
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       row_allocated_r <= '0;
-      rows_in_use_r   <= '0;
+      rows_in_use_r <= '0;
+      alloc_row_r <= '0;
+      commit_row_r <= '0;
+      flush_r <= 1'b0;
+      aborted_r <= 1'b0;
     end else begin
-      if (i_start) begin
+      if (o_abort) begin
         row_allocated_r <= '0;
         rows_in_use_r   <= '0;
+        aborted_r       <= 1'b1;
       end else begin
-        if (o_commit) row_allocated_r[commit_row] <= 1'b0;
-        if (allocate) row_allocated_r[alloc_row] <= 1'b1;
+        if (o_commit) begin
+          row_allocated_r[commit_row] <= 1'b0;
+          commit_row_r <= commit_row_r + 1'b1;
+        end
+        if (allocate) begin
+          row_allocated_r[alloc_row_r] <= 1'b1;
+          alloc_row_r <= alloc_row_r + 1'b1;
+        end
         rows_in_use_r <= rows_in_use_r + (ROW_W + 1)'(allocate) - (ROW_W + 1)'(o_commit);
       end
+      if (i_start) aborted_r <= 1'b0;
+      if (i_align) begin
+        alloc_row_r  <= '0;
+        commit_row_r <= '0;
+      end
+      flush_r <= o_commit && !o_abort && owner.flush && (commit_batch == owner.batch_end - 1'b1);
+      if (o_commit) flush_slot_r <= commit_slot;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (allocate) begin
-      expected_r[alloc_row] <= i_push;
-      arrived_r[alloc_row] <= '0;
-      error_r[alloc_row] <= '0;
-      row_bytes_r[alloc_row] <= i_bytes;
+      row_slot_r[alloc_row_r] <= i_slot;
+      row_batch_r[alloc_row_r] <= i_batch;
+      expected_r[alloc_row_r] <= i_push;
+      arrived_r[alloc_row_r] <= '0;
+      error_r[alloc_row_r] <= '0;
+      row_bytes_r[alloc_row_r] <= i_bytes;
       for (int lane = 0; lane < LANES; lane++) begin
-        row_addr_r[alloc_row][lane] <= i_entry[lane].addr;
+        row_addr_r[alloc_row_r][lane] <= i_entry[lane].addr;
       end
     end
     for (int lane = 0; lane < LANES; lane++) begin
@@ -145,7 +183,7 @@ module fm_vlsu_commit
     error_found = 1'b0;
     error_lane  = '0;
     for (int lane = LANES - 1; lane >= 0; lane--) begin
-      if (i_serial && expected_r[commit_row][lane] && error_r[commit_row][lane]) begin
+      if (owner.uop.serial && expected_r[commit_row][lane] && error_r[commit_row][lane]) begin
         error_found = 1'b1;
         error_lane  = LANE_W'(lane);
       end
@@ -153,7 +191,7 @@ module fm_vlsu_commit
   end
 
   assign o_abort = o_commit && error_found;
-  assign o_error_index = VSTART_W'((INDEX_W'(commit_batch_r) << LANE_W) + INDEX_W'(error_lane));
+  assign o_error_index = VSTART_W'((INDEX_W'(commit_batch) << LANE_W) + INDEX_W'(error_lane));
   assign o_error_tval = row_addr_r[commit_row][error_lane];
 
   // An error response stops a serialized store before anything after it is sent
@@ -190,40 +228,40 @@ module fm_vlsu_commit
     for (int lane = 0; lane < LANES; lane++) begin
       write[lane] = '0;
     end
-    write_group = commit_batch_r;
+    write_group = commit_batch;
     write_group_valid = 1'b0;
 
-    if (i_flush) begin
-      write_group = i_batch_end - 1'b1;
+    if (flush_r) begin
+      write_group = owner.batch_end - 1'b1;
       write_group_valid = 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         high_word = (lane == LANES - 1) ? 32'd0 : previous_row_r[lane+1];
-        write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(i_offset)));
+        write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(owner.offset)));
         write[lane].bits = expand_bytes(previous_bytes_r[lane]);
       end
-    end else if (o_commit && load && i_word_mode) begin
-      if (i_offset == '0) begin
+    end else if (o_commit && load && owner.word_mode) begin
+      if (owner.offset == '0) begin
         write_group_valid = 1'b1;
         for (int lane = 0; lane < LANES; lane++) begin
           write[lane].data = rdata_r[commit_row][lane];
           write[lane].bits = expand_bytes(row_bytes_r[commit_row][lane]);
         end
-      end else if (commit_batch_r != i_batch_first) begin
-        write_group = commit_batch_r - 1'b1;
+      end else if (commit_batch != owner.batch_first) begin
+        write_group = commit_batch - 1'b1;
         write_group_valid = 1'b1;
         for (int lane = 0; lane < LANES; lane++) begin
           high_word = (lane == LANES - 1) ? rdata_r[commit_row][0] : previous_row_r[lane+1];
-          write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(i_offset)));
+          write[lane].data = 32'({high_word, previous_row_r[lane]} >> (8 * int'(owner.offset)));
           write[lane].bits = expand_bytes(previous_bytes_r[lane]);
         end
       end
     end else if (o_commit && load) begin
-      write_group = BATCH_W'(commit_batch_r >> (2'd2 - i_size_log));
+      write_group = BATCH_W'(commit_batch >> (2'd2 - owner.size_log));
       write_group_valid = 1'b1;
       for (int slot = 0; slot < LANES; slot++) begin
-        element = (INDEX_W'(commit_batch_r) << LANE_W) + INDEX_W'(slot);
-        data_byte = GROUP_BYTES_W'(element << i_size_log);
-        size_mask = 4'((5'd1 << (5'd1 << i_size_log)) - 1'b1);
+        element = (INDEX_W'(commit_batch) << LANE_W) + INDEX_W'(slot);
+        data_byte = GROUP_BYTES_W'(element << owner.size_log);
+        size_mask = 4'((5'd1 << (5'd1 << owner.size_log)) - 1'b1);
         value = (rdata_r[commit_row][slot] >> (8 * int'(row_addr_r[commit_row][slot][1:0]))) &
             expand_bytes(size_mask);
         if (expected_r[commit_row][slot] && (!error_found || LANE_W'(slot) < error_lane)) begin
@@ -234,7 +272,7 @@ module fm_vlsu_commit
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
-      write[lane].addr = VADDR_W'(word_range(i_vd, GROUP_W'(write_group), 1).lo);
+      write[lane].addr = VADDR_W'(word_range(owner.uop.vd, GROUP_W'(write_group), 1).lo);
     end
   end
 
@@ -242,14 +280,15 @@ module fm_vlsu_commit
   always_comb begin
     logic [VFRONT_W-1:0] floor_front;
     logic [VFRONT_W-1:0] front;
-    floor_front = word_range(i_vd, i_group_first, 0).lo;
-    front = word_range(i_vd, GROUP_W'(write_group + 1'b1), 0).lo;
-    if (!i_word_mode) begin
-      front = word_range(i_vd, GROUP_W'((commit_batch_r + 1'b1) >> (2'd2 - i_size_log)), 0).lo;
+    floor_front = word_range(owner.uop.vd, owner.uop.group_first, 0).lo;
+    front = word_range(owner.uop.vd, GROUP_W'(write_group + 1'b1), 0).lo;
+    if (!owner.word_mode) begin
+      front = word_range(owner.uop.vd, GROUP_W'((commit_batch + 1'b1) >> (2'd2 - owner.size_log)),
+                         0).lo;
     end
     write_update = '0;
     write_update.valid = write_group_valid && load && (front > floor_front) && !o_abort;
-    write_update.id = i_id;
+    write_update.id = owner.uop.id;
     write_update.front = front;
   end
 
@@ -266,18 +305,20 @@ module fm_vlsu_commit
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) commit_batch_r <= i_batch_first;
     if (o_commit) begin
-      commit_batch_r   <= commit_batch_r + 1'b1;
       previous_row_r   <= rdata_r[commit_row];
       previous_bytes_r <= row_bytes_r[commit_row];
     end
   end
 
+  // Fields that only the generator uses
+  logic unused_owner;
+  assign unused_owner = ^{owner.evl, owner.group_end, owner.window};
+
 `ifndef SYNTHESIS
   property p_ni_response_row;
     @(posedge i_clk) disable iff (!i_rst_n)
-        i_ni_rsp_valid && i_run |-> row_allocated_r[ni_row] && expected_r[ni_row][ni_slot];
+        i_ni_rsp_valid && !aborted_r |-> row_allocated_r[ni_row] && expected_r[ni_row][ni_slot];
   endproperty
   assert property (p_ni_response_row);
 
@@ -287,9 +328,15 @@ module fm_vlsu_commit
   assert property (p_rows_bounded);
 
   property p_allocate_free_row;
-    @(posedge i_clk) disable iff (!i_rst_n) allocate |-> !row_allocated_r[alloc_row];
+    @(posedge i_clk) disable iff (!i_rst_n) allocate |-> !row_allocated_r[alloc_row_r];
   endproperty
   assert property (p_allocate_free_row);
+
+  // A serialized instruction starts alone, so the ring is empty when it moves
+  property p_align_empty;
+    @(posedge i_clk) disable iff (!i_rst_n) i_align |-> o_empty && !flush_r;
+  endproperty
+  assert property (p_align_empty);
 
   property p_rows_counted;
     @(posedge i_clk) disable iff (!i_rst_n) rows_in_use_r == (ROW_W + 1)'($countones(

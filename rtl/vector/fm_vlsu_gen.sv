@@ -52,12 +52,12 @@ module fm_vlsu_gen
     input logic             i_priv_user,
 
     // Batch offered to the port queues, taken when i_can_push is high
-    output logic                            o_batch_valid,
-    output logic       [LSU_ROW_W-1:0]      o_row,
-    output logic       [    LANES-1:0]      o_push,
-    output lsu_entry_t [    LANES-1:0]      o_entry,
-    output logic       [    LANES-1:0][3:0] o_bytes,
-    input  logic                            i_can_push,
+    output logic                              o_batch_valid,
+    output logic       [LSU_BATCH_W-1:0]      o_batch,
+    output logic       [      LANES-1:0]      o_push,
+    output lsu_entry_t [      LANES-1:0]      o_entry,
+    output logic       [      LANES-1:0][3:0] o_bytes,
+    input  logic                              i_can_push,
 
     // First faulting element of the offered batch
     output logic                o_fault,
@@ -121,6 +121,7 @@ module fm_vlsu_gen
   logic [LANES-1:0][3:0] stage3_bytes_r;
 
   logic stage4_valid_r;
+  logic [BATCH_W-1:0] stage4_batch_r;
   logic [LANES-1:0] stage4_push_r;
   lsu_entry_t [LANES-1:0] stage4_entry_r;
   logic [LANES-1:0][3:0] stage4_bytes_r;
@@ -324,17 +325,19 @@ module fm_vlsu_gen
     for (int lane = 0; lane < LANES; lane++) begin
       stage3_push[lane] = stage3_active_r[lane] && (!fault_found || LANE_W'(lane) < fault_lane);
       stage3_entry[lane].element = 8'((INDEX_W'(stage3_batch_r) << LANE_W) + INDEX_W'(lane));
-      stage3_entry[lane].row = LSU_ROW_W'(stage3_batch_r);
+      stage3_entry[lane].row = '0;
       stage3_entry[lane].addr = stage3_addr_r[lane];
       stage3_entry[lane].be = stage3_be_r[lane];
       stage3_entry[lane].wdata = stage3_wdata_r[lane];
       stage3_entry[lane].remote = !i_word_mode && stage3_remote[lane];
+      stage3_entry[lane].store = i_uop.store;
+      stage3_entry[lane].slot = 1'b0;
     end
   end
 
   // Stage 4: offer to the port queues
   assign o_batch_valid = stage4_valid_r;
-  assign o_row = stage4_entry_r[0].row;
+  assign o_batch = stage4_batch_r;
   assign o_push = stage4_push_r;
   assign o_entry = stage4_entry_r;
   assign o_bytes = stage4_bytes_r;
@@ -415,6 +418,7 @@ module fm_vlsu_gen
     end
 
     if (!stall && stage3_valid_r) begin
+      stage4_batch_r <= stage3_batch_r;
       stage4_push_r <= stage3_push;
       stage4_entry_r <= stage3_entry;
       stage4_bytes_r <= stage3_bytes_r;

@@ -5,6 +5,8 @@
 // stop the others. Remote elements leave through one network port, one per
 // cycle in round-robin order over the lanes. Serialized stores add order
 // rules so that nothing after a faulting remote element reaches memory.
+// Entries of two memory instructions can share the queues, so each entry
+// carries its own direction and instruction slot.
 module fm_vlsu_port
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -16,6 +18,7 @@ module fm_vlsu_port
 
     input logic [1:0] i_core_id,
 
+    // The oldest instruction in the unit, the only one when it is serialized
     input logic i_store,
     input logic i_serial,
     input logic i_ordered,
@@ -23,6 +26,7 @@ module fm_vlsu_port
     input  logic       [LANES-1:0] i_push,
     input  lsu_entry_t [LANES-1:0] i_entry,
     output logic       [LANES-1:0] o_queue_ready,
+    output logic                   o_queues_empty,
     input  logic                   i_abort,
     input  logic                   i_error_pending,
 
@@ -117,7 +121,7 @@ module fm_vlsu_port
     for (int lane = 0; lane < LANES; lane++) begin
       o_tcdm_req_valid[lane] = i_rst_n && allowed[lane] && !queue_head[lane].remote;
       o_tcdm_req[lane].addr = {queue_head[lane].addr[31:2], 2'b00};
-      o_tcdm_req[lane].we = i_store;
+      o_tcdm_req[lane].we = queue_head[lane].store;
       o_tcdm_req[lane].be = queue_head[lane].be;
       o_tcdm_req[lane].wdata = queue_head[lane].wdata;
       o_tcdm_req[lane].amo = AMO_NONE;
@@ -172,7 +176,7 @@ module fm_vlsu_port
   always_comb begin
     o_ni_req_valid = i_rst_n && (ni_request != '0);
     o_ni_req.addr = {queue_head[ni_lane].addr[31:2], 2'b00};
-    o_ni_req.we = i_store;
+    o_ni_req.we = queue_head[ni_lane].store;
     o_ni_req.be = queue_head[ni_lane].be;
     o_ni_req.wdata = queue_head[ni_lane].wdata;
     o_ni_req.amo = AMO_NONE;
@@ -192,12 +196,13 @@ module fm_vlsu_port
     end
   end
 
+  assign o_queues_empty = (queue_valid == '0);
   assign o_drained = (inflight_1_r == '0) && (inflight_2_r == '0) && (ni_outstanding_r == '0);
 
   // Store trace, one record per accepted lane request
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      o_trace_vstore[lane].valid = i_store && queue_pop[lane];
+      o_trace_vstore[lane].valid = queue_head[lane].store && queue_pop[lane];
       o_trace_vstore[lane].addr = {queue_head[lane].addr[31:2], 2'b00};
       o_trace_vstore[lane].be = queue_head[lane].be;
       o_trace_vstore[lane].data = queue_head[lane].wdata;
@@ -234,6 +239,75 @@ module fm_vlsu_port
     endproperty
     assert property (p_push_room);
   end
+
+  // Copies of the queue entries, so that we can check every request against
+  // all words that older stores still hold in any queue
+  logic [LANES-1:0][QUEUE_DEPTH-1:0] shadow_valid_r;
+  lsu_entry_t [LANES-1:0][QUEUE_DEPTH-1:0] shadow_entry_r;
+  logic [LANES-1:0] younger_over_store;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_abort) begin
+      shadow_valid_r <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [QUEUE_DEPTH-1:0] valid;
+        lsu_entry_t [QUEUE_DEPTH-1:0] entry;
+        valid = shadow_valid_r[lane];
+        entry = shadow_entry_r[lane];
+        if (queue_pop[lane]) begin
+          valid = {1'b0, valid[QUEUE_DEPTH-1:1]};
+          entry[0] = entry[1];
+        end
+        if (i_push[lane] && o_queue_ready[lane]) begin
+          if (!valid[0]) begin
+            valid[0] = 1'b1;
+            entry[0] = i_entry[lane];
+          end else begin
+            valid[1] = 1'b1;
+            entry[1] = i_entry[lane];
+          end
+        end
+        shadow_valid_r[lane] <= valid;
+        shadow_entry_r[lane] <= entry;
+      end
+    end
+  end
+
+  always_comb begin
+    younger_over_store = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int other = 0; other < LANES; other++) begin
+        for (int position = 0; position < QUEUE_DEPTH; position++) begin
+          if (tcdm_sent[lane] && shadow_valid_r[other][position] &&
+              (shadow_entry_r[other][position].slot != queue_head[lane].slot) &&
+              (shadow_entry_r[other][position].store || queue_head[lane].store) &&
+              (shadow_entry_r[other][position].addr[31:2] == queue_head[lane].addr[31:2])) begin
+            younger_over_store[lane] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // The shadow follows the queue heads exactly
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_shadow_checks
+    property p_shadow_head;
+      @(posedge i_clk) disable iff (!i_rst_n)
+          queue_valid[lane] == shadow_valid_r[lane][0] &&
+          (!queue_valid[lane] || queue_head[lane] == shadow_entry_r[lane][0]);
+    endproperty
+    assert property (p_shadow_head);
+  end
+
+  // A request never meets an entry of the other instruction on the same word
+  // unless both are loads. The other instruction's entry in the queues is
+  // older, since the younger one waits until every entry of an older
+  // overlapping one has been granted.
+  property p_no_request_over_older_store;
+    @(posedge i_clk) disable iff (!i_rst_n) younger_over_store == '0;
+  endproperty
+  assert property (p_no_request_over_older_store);
 
   property p_ni_response_expected;
     @(posedge i_clk) disable iff (!i_rst_n) i_ni_rsp_valid |-> ni_outstanding_r != '0;

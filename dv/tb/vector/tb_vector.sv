@@ -103,6 +103,11 @@ module tb_vector;
   int ni_stall_percent = 30;
   int pending_percent = 10;
   int error_delay = 0;
+  int hold_percent = 0;
+  int hold_lane = 0;
+  int hold_cycles = 0;
+  longint last_retire_cycle = -1;
+  longint first_load_cycle = -1;
   int memory_instructions = 0;
   int retired = 0;
   longint first_request_cycle = -1;
@@ -132,12 +137,20 @@ module tb_vector;
     for (int lane = 0; lane < LANES; lane++) order[lane] = lane;
     order.shuffle();
     tcdm_req_ready = '0;
+    // A held lane gets no grant for a while, so the other lanes run ahead of it
+    if (hold_cycles > 0) begin
+      hold_cycles--;
+    end else if ($urandom_range(99) < hold_percent) begin
+      hold_lane   = $urandom_range(LANES - 1);
+      hold_cycles = $urandom_range(24, 4);
+    end
     for (int position = 0; position < LANES; position++) begin
       int lane;
       int bank;
       lane = order[position];
       bank = int'(tcdm_req[lane].addr[31:2]) % BANKS;
-      if (tcdm_req_valid[lane] && !bank_taken[bank] && ($urandom_range(99) >= stall_percent)) begin
+      if (tcdm_req_valid[lane] && !bank_taken[bank] && ($urandom_range(99) >= stall_percent) &&
+          !(hold_cycles > 0 && lane == hold_lane)) begin
         tcdm_req_ready[lane] = 1'b1;
         bank_taken[bank] = 1'b1;
       end
@@ -155,6 +168,7 @@ module tb_vector;
         word_addr = tcdm_req[lane].addr[31:2];
         if (tcdm_req_valid[lane] && tcdm_req_ready[lane]) begin
           if (first_request_cycle < 0) first_request_cycle = cycle;
+          if (!tcdm_req[lane].we && first_load_cycle < 0) first_load_cycle = cycle;
           word = dut_memory.exists(word_addr) ? dut_memory[word_addr] : 0;
           if ($test$plusargs("trace")) begin
             $display("%0t tcdm lane %0d addr %08x we %0d be %b wdata %08x", $time, lane,
@@ -281,7 +295,8 @@ module tb_vector;
   always @(posedge clk) begin
     if (rst_n && vmem_retire) begin
       retired++;
-      if ($test$plusargs("trace")) $display("%0t retire id %0d", $time, dut.u_lsu.current_r.id);
+      last_retire_cycle = cycle;
+      if ($test$plusargs("trace")) $display("%0t retire id %0d", $time, dut.u_lsu.o_done.id);
     end
   end
 

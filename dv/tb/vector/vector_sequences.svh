@@ -857,6 +857,17 @@ task automatic run_all();
   stall_percent = 60;
   run_ordering();
   drain();
+  stall_percent = 40;
+  hold_percent = 5;
+  run_overlap("overlapping memory instructions under contention");
+  drain();
+  stall_percent = 0;
+  hold_percent = 20;
+  run_overlap("overlapping memory instructions with held lanes");
+  drain();
+  hold_percent = 0;
+  run_faults_with_younger();
+  run_overlap_rate();
   stall_percent = 20;
   run_random(400, "random");
   drain();
@@ -884,4 +895,206 @@ task automatic run_all();
   ni_stall_percent = 30;
   pending_percent = 10;
   run_reset();
+endtask
+
+// Two memory instructions of the fast path, back to back
+function automatic void push_pair(vinsn_t first, vinsn_t second);
+  first.serial  = needs_serial(first);
+  second.serial = needs_serial(second);
+  push_insn(first);
+  push_insn(second);
+endfunction
+
+// Loads and stores that meet on one word or just miss it. Each pair is
+// checked against the model, which runs them in program order.
+function automatic void run_overlap(string name);
+  int words;
+  words = vlmax(2, 1);
+  for (int round = 0; round < 6; round++) begin
+    bit [31:0] base;
+    int bytes;
+    int vstart;
+    base = LOCAL_BASE + 32'h1800 + 4 * $urandom_range(16);
+
+    // Same words, store then load, load then store, store then store
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, 0, base, 0),
+              make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, words, 0, base, 0));
+    push_pair(make(memory_insn(0, 0, 1, 0, 4, 20), 2, 1, words, 0, base, 0),
+              make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0));
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, 0, base, 0),
+              make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0));
+
+    // The last word of one is the first word of the other, in another lane
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, 0, base, 0),
+              make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, words, 0, base + 4 * (words - 1), 0));
+    push_pair(make(memory_insn(0, 0, 1, 0, 4, 20), 2, 1, words, 0, base + 4 * (words - 1), 0),
+              make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0));
+
+    // Neighbouring words that do not meet
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, 0, base, 0),
+              make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, words, 0, base + 4 * words, 0));
+    push_pair(make(memory_insn(0, 0, 1, 0, 4, 20), 2, 1, words, 0, base + 4 * words, 0),
+              make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0));
+
+    // Unaligned byte accesses that share one byte, or only one word
+    bytes = $urandom_range(vlmax(0, 1), 5);
+    push_pair(make(memory_insn(1, 0, 1, 0, 1, 8), 0, 1, bytes, 0, base + 1, 0),
+              make(memory_insn(0, 0, 1, 0, 1, 16), 0, 1, bytes, 0, base + bytes, 0));
+    push_pair(make(memory_insn(1, 0, 1, 0, 1, 8), 0, 1, bytes, 0, base + 3, 0),
+              make(memory_insn(1, 0, 1, 0, 1, 12), 0, 1, bytes, 0, base + 3 + bytes, 0));
+    push_pair(make(memory_insn(0, 0, 1, 0, 1, 20), 0, 1, bytes, 0, base + 2 + bytes, 0),
+              make(memory_insn(1, 0, 1, 0, 1, 12), 0, 1, bytes, 0, base + 2, 0));
+
+    // Negative and zero strides against unit-stride accesses
+    push_pair(make(memory_insn(1, 2, 1, 0, 4, 8), 2, 1, words, 0, base + 8 * words, -8),
+              make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, words, 0, base, 0));
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0),
+              make(memory_insn(0, 2, 1, 0, 4, 20), 2, 1, words, 0, base + 4 * (words - 1), -4));
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, 0, base, 0),
+              make(memory_insn(0, 2, 1, 0, 4, 16), 2, 1, words, 0, base + 8, 0));
+    push_pair(make(memory_insn(0, 2, 1, 0, 4, 20), 2, 1, words, 0, base + 4, 0),
+              make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, 0, base, 0));
+
+    // Nonzero vstart: the store's range starts at element vstart, so a load
+    // of the elements before it does not meet it and one of the rest does
+    vstart = $urandom_range(words - 2, 1);
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 1, words, vstart, base, 0),
+              make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, vstart, 0, base, 0));
+    push_pair(make(memory_insn(1, 0, 1, 0, 4, 12), 2, 1, words, vstart, base, 0),
+              make(memory_insn(0, 0, 1, 0, 4, 20), 2, 1, words, 0, base + 4 * vstart, 0));
+    push_check($sformatf("%s round %0d", name, round));
+  end
+endfunction
+
+// Cycles from the first request to the last retirement, for loads behind
+// stores to disjoint ranges and to overlapping ones: one pair at LMUL 8 and
+// four pairs at LMUL 1. A load behind an overlapping store must not send a
+// request before the store's last one has been granted.
+task automatic run_overlap_rate();
+  longint cycles[2][2];
+  bit early;
+  int saved_stall;
+  int saved_pending;
+  saved_stall = stall_percent;
+  saved_pending = pending_percent;
+  stall_percent = 0;
+  pending_percent = 0;
+  early = 1'b0;
+  for (int overlapping = 0; overlapping < 2; overlapping++) begin
+    drain();
+    first_request_cycle = -1;
+    first_load_cycle = -1;
+    push_insn(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 3, vlmax(2, 3), 0, LOCAL_BASE + 32'h1000, 0));
+    push_insn(make(memory_insn(0, 0, 1, 0, 4, 16), 2, 3, vlmax(2, 3), 0,
+                   LOCAL_BASE + (overlapping ? 32'h1040 : 32'h2000), 0));
+    push_check(overlapping ? "load behind an overlapping store" : "load behind a disjoint store");
+    drain();
+    cycles[0][overlapping] = last_retire_cycle - first_request_cycle + 1;
+    if (overlapping) early = (first_load_cycle <= last_store_cycle);
+
+    drain();
+    first_request_cycle = -1;
+    for (int pair = 0; pair < 4; pair++) begin
+      push_insn(make(memory_insn(1, 0, 1, 0, 4, 8 + pair), 2, 0, vlmax(2, 0), 0,
+                     LOCAL_BASE + 32'h1000 + 32'(pair) * 32'h40, 0));
+      push_insn(make(memory_insn(0, 0, 1, 0, 4, 16 + pair), 2, 0, vlmax(2, 0), 0,
+                     LOCAL_BASE + 32'(pair) * 32'h40 + (overlapping ? 32'h1004 : 32'h2000), 0));
+    end
+    push_check(overlapping ? "loads behind overlapping stores" : "loads behind disjoint stores");
+    drain();
+    cycles[1][overlapping] = last_retire_cycle - first_request_cycle + 1;
+  end
+  $display("load behind a store at LMUL 8: %0d cycles disjoint, %0d cycles overlapping",
+           cycles[0][0], cycles[0][1]);
+  $display("load behind a store, four pairs at LMUL 1: %0d cycles disjoint, %0d cycles overlapping",
+           cycles[1][0], cycles[1][1]);
+  check(cycles[1][0] < cycles[1][1], "loads behind disjoint stores overlap with them");
+  check(!early, "a load behind an overlapping store waits for its last grant");
+  stall_percent = saved_stall;
+  pending_percent = saved_pending;
+endtask
+
+int vdone_count = 0;
+
+always @(posedge clk) if (rst_n && vdone_valid) vdone_count++;
+
+// A serialized access faults with a younger memory instruction already
+// queued behind it. When the fault is reported, nothing of the younger one
+// may be visible, and the fault must name the right element.
+task automatic run_fault_with_younger(vinsn_t older, vinsn_t younger, string name);
+  vdone_t expected;
+  int done_before;
+  int waited;
+  drain();
+  older.serial = 1'b1;
+  younger.serial = needs_serial(younger);
+  done_before = vdone_count;
+  expected = model.execute(older);
+  vq = older;
+  vq_valid = 1'b1;
+  while (!vq_ready) @(negedge clk);
+  @(posedge clk);
+  vq_valid <= 1'b0;
+  @(negedge clk);
+  vq = younger;
+  vq_valid = 1'b1;
+  while (!vq_ready) @(negedge clk);
+  @(posedge clk);
+  vq_valid <= 1'b0;
+  memory_instructions += 2;
+  check(vdone_count == done_before, $sformatf("%s: the younger is queued before the fault", name));
+  waited = 0;
+  @(negedge clk);
+  while (!vdone_valid && waited < 20000) begin
+    @(negedge clk);
+    waited++;
+  end
+  if (!vdone_valid) begin
+    check(0, $sformatf("%s: no completion", name));
+  end else begin
+    check(vdone.fault, $sformatf("%s: the older one faults", name));
+    check_done(older, expected);
+    compare_vrf($sformatf("%s, when the fault is reported", name));
+    compare_memory($sformatf("%s, when the fault is reported", name));
+  end
+  void'(model.execute(younger));
+  push_check(name);
+  drain();
+endtask
+
+task automatic run_faults_with_younger();
+  bit [3:0][ 7:0] cfg;
+  bit [3:0][31:0] addr;
+  int saved_stall;
+  saved_stall   = stall_percent;
+  stall_percent = 50;
+  // Misaligned middle element of a strided load, then a store
+  run_fault_with_younger(
+      make(memory_insn(0, 2, 1, 0, 4, 8), 2, 0, 6, 0, LOCAL_BASE + 32'h1000, 6),
+      make(memory_insn(1, 0, 1, 0, 4, 16), 2, 1, vlmax(2, 1), 0, LOCAL_BASE + 32'h1000, 0),
+      "misaligned strided load with a store behind it");
+  // Misaligned strided store, then a load over the same words
+  run_fault_with_younger(
+      make(memory_insn(1, 2, 1, 0, 4, 16), 2, 0, 5, 0, LOCAL_BASE + 32'h1010, 10),
+      make(memory_insn(0, 0, 1, 0, 4, 24), 2, 1, vlmax(2, 1), 0, LOCAL_BASE + 32'h1010, 0),
+      "misaligned strided store with a load behind it");
+
+  // User mode with one readable region
+  cfg = '0;
+  addr = '0;
+  addr[0] = (LOCAL_BASE + 32'h1000) >> 2;
+  cfg[0] = 8'h08;
+  addr[1] = (LOCAL_BASE + 32'h1100) >> 2;
+  cfg[1] = 8'h09;
+  set_pmp(cfg, addr, 1'b1);
+  run_fault_with_younger(
+      make(memory_insn(0, 0, 1, 0, 4, 16), 2, 3, vlmax(2, 3), 0, LOCAL_BASE + 32'h10C0, 0),
+      make(memory_insn(0, 0, 1, 0, 4, 8), 2, 1, vlmax(2, 1), 0, LOCAL_BASE + 32'h1000, 0),
+      "load past a PMP region with a load behind it");
+  run_fault_with_younger(
+      make(memory_insn(1, 0, 1, 0, 4, 16), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1040, 0),
+      make(memory_insn(0, 0, 1, 0, 4, 24), 2, 1, vlmax(2, 1), 0, LOCAL_BASE + 32'h1040, 0),
+      "store to a read-only PMP region with a load behind it");
+  set_pmp('0, '0, 1'b0);
+  stall_percent = saved_stall;
 endtask
