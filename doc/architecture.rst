@@ -1078,8 +1078,15 @@ request is granted. With ``vle32.v v8, (a0+64)`` instead the ranges are
 disjoint and the load is generated right behind the store.
 
 Ordering against the rest of the hart is unchanged. The sequencer holds a
-vector memory instruction while an older scalar store is unacknowledged,
-and FENCE waits in the core until the VLSU is empty.
+vector memory instruction while an older scalar store is unacknowledged.
+FENCE waits in the core until the core's table of vector memory ranges is
+empty, that is until every vector memory instruction of the hart has
+retired, and until no posted store is outstanding. It also waits for the
+issue queue and the vector unit to go idle. An empty VLSU alone would not
+do. In ``sw`` to DRAM, ``vse32.v`` to the local shared memory, ``fence``,
+the sequencer holds the ``vse32.v`` until the posted store is acknowledged,
+and in the cycle after the acknowledge the VLSU is still empty while the
+store has not been sent.
 
 A trap stays precise because a faulting instruction is serialized and
 therefore alone in the VLSU. No younger memory instruction has sent a

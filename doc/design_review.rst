@@ -275,11 +275,12 @@ list in the README repeats every row that is not yet covered.
        (every vector memory instruction of the hart has retired) and no
        posted store is outstanding, as the interface specification
        requires. The sentence in the architecture is corrected to match.
-     - ``make test-top``, a new program that stores to DRAM, stores a tile
-       with ``vse32``, fences and arrives at a barrier, after which a
-       neighbour checks the tile (to be written)
-     - open. The RTL was not read, so which condition the core uses is not
-       known.
+     - ``make test-top`` (``fence_vector_store``: core 0 stores to DRAM,
+       stores a tile with ``vse32``, fences and arrives at a barrier, and
+       core 1 checks the tile and the DRAM word at once, in eight rounds)
+     - passes on the small build in lockstep. The core already waited for
+       an empty issue queue and an idle vector unit, which covers the case.
+       FENCE now also waits for the range table to be empty, as specified.
    * - R-8
      - A 16-bit NLU group issues over two cycles and its two results leave
        the NLU a cycle apart, but the rule books W1 for one write cycle per

@@ -562,6 +562,7 @@ module fm_core
       .i_lsu_outstanding (lsu_outstanding),
       .i_posted_pending  (posted_pending),
       .i_order_full      (order_full),
+      .i_order_empty     (order_empty),
       .o_order_push      (order_push),
       .i_irq_pending     (irq_pending),
       .i_irq_enabled     (irq_enabled),

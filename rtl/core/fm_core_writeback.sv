@@ -38,6 +38,7 @@ module fm_core_writeback
     input  logic        i_lsu_outstanding,
     input  logic        i_posted_pending,
     input  logic        i_order_full,
+    input  logic        i_order_empty,
     output logic        o_order_push,
 
     // Traps and debug entry
@@ -100,7 +101,10 @@ module fm_core_writeback
 
   assign fire = i_wb_valid && o_ready;
 
-  assign drained = !i_lsu_outstanding && !i_posted_pending && o_vq_empty && i_vec_idle;
+  // FENCE waits for every vector memory instruction of the hart to retire
+  // from the range table, not only for the vector unit to look idle
+  assign drained = !i_lsu_outstanding && !i_posted_pending && o_vq_empty && i_vec_idle &&
+      i_order_empty;
   assign wb_serial = (i_wb.vinfo.mem != VMEM_NONE) && (!i_wb.fast || i_vstart != '0);
 
   always_comb begin
