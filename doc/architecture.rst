@@ -813,7 +813,7 @@ been written.
    * - ``fm_vmul``
      - Seven-stage multiply pipe of one lane
    * - ``fm_vlsu``
-     - Load-store unit: instruction state, fault record, completion
+     - Load-store unit: instruction slots, decode register, entry rules, fault record, completion
    * - ``fm_vlsu_gen``
      - Four-stage request generator
    * - ``fm_vlsu_port``
@@ -1063,10 +1063,14 @@ one of these holds:
 
 Two loads never wait for each other. The word range of a unit-stride access
 runs from the word of its element ``vstart`` to the word of its last byte.
-For a strided access the VLSU forms ``(vl - 1) * stride`` as two 16 x 9
-partial products in its decode stage and takes the lower and upper end
-according to the sign of the stride. A fast-path range never wraps, because
-the core checked that it lies in the local shared memory.
+For a strided access the VLSU forms ``(vl - 1) * stride`` in its decode
+stage and takes the lower and upper end according to the sign of the
+stride, from element 0 rather than element ``vstart``, which can only widen
+the range. A fast-path range lies in the local shared memory, as the core
+checked, so the VLSU works with offsets inside the shared memory (17 bits in
+the large build and 15 in the small one) and forms the product as one
+multiply of that width by 9 bits, modulo the shared-memory size. Such a
+range never wraps.
 
 The rule is enough because each lane's queue keeps its own requests in
 order, and a bank performs the requests it grants in the order it grants
@@ -1099,9 +1103,89 @@ The register-file side needs nothing new. The scoreboard orders X and Y
 where they share a register, and each instruction moves its own write front
 as its rows commit.
 
-The RTL does not overlap instructions yet. It finishes one memory
-instruction, including its last commit, before it takes the next, which
-meets the rules above but loses the overlap.
+In the RTL, ``fm_vlsu`` keeps two instruction slots, which instructions take
+in turn. The generator side works on one slot and the drain side on the
+other. An instruction is handed from the generator to the drain side when
+its last batch is in the queues and the drain side is free, and the next one
+can start in the same cycle. Before it starts, an instruction waits in a
+decode register, where its derived fields (batch range, element count,
+realignment offset) and its word range are registered. The overlap check
+then compares registered ranges only. An instruction that finds the unit
+empty and the decode register free starts straight from the input queue,
+because it has nothing to check against. Its own range is worked out in the
+cycle after the start, before any younger instruction can look at it.
+
+The response rows form a ring. A batch takes the next row when it enters
+the queues, and rows commit from the oldest one, so the rows of Y simply
+commit after those of X. Each row keeps its slot and batch number, and the
+commit logic reads the instruction fields of the row's slot. A serialized
+instruction starts with the ring at row 0, so that the element tag of a
+network response still names its row. The last group of an unaligned
+word-mode load is written in a cycle of its own after its last row, and no
+row commits in that cycle. An instruction is done once it is on the drain
+side and no row of its slot is left.
+
+Each lane queue entry carries its direction and slot, because entries of a
+load and a store of two instructions can sit in the queues together. The
+port takes its order rules for serialized stores from the oldest
+instruction, which is the only one when it is serialized.
+
+.. list-table:: Assertions of the load-store unit
+   :header-rows: 1
+
+   * - Property
+     - Module
+     - What it checks
+   * - ``p_two_slots``, ``p_start_free``
+     - ``fm_vlsu``
+     - At most two instructions, in different slots, and a start only into
+       a free generator
+   * - ``p_serial_alone``
+     - ``fm_vlsu``
+     - A serialized instruction never shares the unit
+   * - ``p_commit_in_order``
+     - ``fm_vlsu``
+     - A row of the younger instruction commits only when the older one has
+       no row left
+   * - ``p_range_ready``
+     - ``fm_vlsu``
+     - The older range is ready when a younger instruction checks it
+   * - ``p_no_request_over_older_store``
+     - ``fm_vlsu_port``
+     - No lane request goes to a word that an entry of the other
+       instruction in any queue still covers, unless both are loads
+   * - ``p_align_empty``
+     - ``fm_vlsu_commit``
+     - The ring is empty when a serialized instruction resets it
+
+``make test-vector`` covers the rules with pairs of memory instructions
+checked against the model, once under 40% bank stalls and once with held
+lanes, where the testbench withholds grants from one lane for 4 to 24
+cycles so that the other lanes run ahead. The pairs meet on the same words
+(store then load, load then store, store then store), meet only in the
+last word of one and the first word of the other, lie in neighbouring words
+without meeting, are unaligned byte accesses that share one byte or only one
+word, use a negative or zero stride against a unit-stride access, or start
+at a nonzero ``vstart`` with the other access on either side of element
+``vstart``. Four more cases let a serialized access fault (misaligned
+strided load and store, a load past a PMP region, a store to a read-only
+region) with a younger memory instruction already queued in the unit. When
+the fault is reported, the testbench compares registers and memory with the
+model, which has run only the older instruction, and then lets the younger
+one finish.
+
+.. list-table:: Loads behind stores, first request to last retirement, no bank stalls (``make test-vector``, large build, seeds 1 and 2)
+   :header-rows: 1
+
+   * - Case
+     - One instruction at a time (previous RTL, same testbench)
+     - Two in flight
+   * - LMUL 8 store, then a load of a disjoint range
+     - 53 cycles
+     - 48 cycles
+   * - Four LMUL 1 stores, each followed by a load of a disjoint range
+     - 91 cycles
+     - 56 cycles
 
 In a serialized instruction the generator checks every active element
 (alignment, address map, PMP) and cuts the batch at the first faulting one,
@@ -1194,18 +1278,20 @@ in a cycle booked for it.
      - 128 cycles, 16 INT8 MACs per cycle
      - 128 cycles, 8 INT8 MACs per cycle
    * - Dot products, 64 x ``vdot4.vv`` beside LMUL=4 loads and stores
-     - 212 to 214 cycles, no bank-port wait
-     - 207 to 209 cycles, no bank-port wait
+     - 217 to 218 cycles, no bank-port wait
+     - 206 to 209 cycles, no bank-port wait
    * - Softmax of a 256-element Q7.8 row, first load to last store
-     - 237 cycles (target 256)
-     - 491 cycles (no target)
+     - 232 cycles (target 256)
+     - 477 cycles (no target)
 
 Dot products beside memory instructions do not reach one every two cycles.
 The bank ports are not the reason, because no pipe waited for one. We
 suspect the scoreboard, whose eight entries retire in order behind each
-load and store, or the VLSU, which still runs one memory instruction at a
-time, but have not measured which. The banks cost the small build's softmax
-three cycles (488 before them). The large build's figures did not change.
+load and store. Two memory instructions in flight did not help here (212
+to 214 cycles with one at a time in the large build), but we have not
+measured the scoreboard's share. The banks cost the small build's softmax
+three cycles (488 before them). Two memory instructions in flight took the
+softmax from 237 to 232 cycles and from 491 to 477 in the small build.
 
 Mesh, network interface and memory tile
 ---------------------------------------
