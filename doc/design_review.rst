@@ -277,10 +277,13 @@ list in the README repeats every row that is not yet covered.
        requires. The sentence in the architecture is corrected to match.
      - ``make test-top`` (``fence_vector_store``: core 0 stores to DRAM,
        stores a tile with ``vse32``, fences and arrives at a barrier, and
-       core 1 checks the tile and the DRAM word at once, in eight rounds)
+       core 1 checks the tile from its last word and the DRAM word at
+       once, in eight rounds)
      - passes on the small build in lockstep. The core already waited for
        an empty issue queue and an idle vector unit, which covers the case.
        FENCE now also waits for the range table to be empty, as specified.
+       On a copy whose FENCE waits only for the issue queue and the posted
+       store, the test fails (core 1 reads the previous round's tile).
    * - R-8
      - A 16-bit NLU group issues over two cycles and its two results leave
        the NLU a cycle apart, but the rule books W1 for one write cycle per

@@ -58,20 +58,23 @@ round:
   call wait_event
   j next
 
-  # core 1 reads the tile and the DRAM word as soon as the barrier releases
+  # Core 1 reads the tile as soon as the barrier releases, from the word
+  # that the vector store writes last, then the DRAM word
 check:
   li t0, FM_EBP_BAR_ARRIVE(0)
   sw zero, 0(t0)
   li a0, FM_EVT_BARRIER(0)
   call wait_event
-  li a1, TILE_BASE
+  slli a1, s4, 2
+  li t0, TILE_BASE - 4
+  add a1, a1, t0
   mv t4, s4
 1:
   lw t1, 0(a1)
   beq t1, s5, 2f
   addi s3, s3, 1
 2:
-  addi a1, a1, 4
+  addi a1, a1, -4
   addi t4, t4, -1
   bnez t4, 1b
   la t0, posted_word
