@@ -231,6 +231,8 @@ module fm_vlsu
   assign drain_serial = context_r[drain_slot_r].uop.serial;
 
   logic start;
+  lsu_context_t start_context;
+  logic [OFFSET_W-1:0] start_span;
   logic mask_phase;
   logic run;
 
@@ -429,8 +431,6 @@ module fm_vlsu
   // the queue head starts only into an empty unit.
   logic start_next;
   logic start_direct;
-  lsu_context_t start_context;
-  logic [OFFSET_W-1:0] start_span;
 
   always_comb begin
     start_next = next_valid_r && (!gen_busy || handover);
