@@ -110,20 +110,20 @@ module fm_vlsu
 
   // Fields derived once per instruction. Batches are element groups in word
   // mode and groups of LANES elements otherwise.
-  function automatic lsu_context_t derive(uop_t uop);
+  function automatic lsu_context_t derive(uop_t micro_op);
     lsu_context_t derived;
     logic [INDEX_W-1:0] first_byte;
     logic [INDEX_W-1:0] end_byte;
     logic overlap;
     vrange_t data_regs;
     vrange_t index_regs;
-    derived.uop = uop;
-    derived.size_log = (uop.mem_kind == MEM_MASK) ? 2'd0 : 2'(uop.ew - 1'b1);
-    derived.evl = (uop.mem_kind == MEM_MASK) ? 9'((uop.vl + 9'd7) >> 3) : 9'(uop.vl);
-    derived.word_mode = (uop.mem_kind inside {MEM_UNIT, MEM_MASK}) && !uop.serial;
-    derived.offset = derived.word_mode ? uop.scalar[1:0] : 2'd0;
+    derived.uop = micro_op;
+    derived.size_log = (micro_op.mem_kind == MEM_MASK) ? 2'd0 : 2'(micro_op.ew - 1'b1);
+    derived.evl = (micro_op.mem_kind == MEM_MASK) ? 9'((micro_op.vl + 9'd7) >> 3) : 9'(micro_op.vl);
+    derived.word_mode = (micro_op.mem_kind inside {MEM_UNIT, MEM_MASK}) && !micro_op.serial;
+    derived.offset = derived.word_mode ? micro_op.scalar[1:0] : 2'd0;
 
-    first_byte = INDEX_W'(uop.vstart) << derived.size_log;
+    first_byte = INDEX_W'(micro_op.vstart) << derived.size_log;
     end_byte = INDEX_W'(derived.evl) << derived.size_log;
     derived.group_end = BATCH_W'((end_byte + INDEX_W'(GROUP_BYTES - 1)) >> GROUP_BYTES_W);
     if (derived.word_mode) begin
@@ -134,23 +134,23 @@ module fm_vlsu
       derived.batch_first = '0;
       derived.batch_end   = BATCH_W'((INDEX_W'(derived.evl) + INDEX_W'(LANES - 1)) >> LANE_W);
     end
-    if (INDEX_W'(uop.vstart) >= INDEX_W'(derived.evl)) begin
+    if (INDEX_W'(micro_op.vstart) >= INDEX_W'(derived.evl)) begin
       derived.batch_first = '0;
       derived.batch_end   = '0;
     end
 
     // A serialized indexed load that overwrites its own indices takes one
     // row at a time, so no element past a failing one is ever written
-    data_regs.lo = VFRONT_W'({uop.vd, 1'b0});
-    data_regs.hi = data_regs.lo + VFRONT_W'({uop.data_regs, 1'b0});
-    index_regs.lo = VFRONT_W'({uop.vs2, 1'b0});
-    index_regs.hi = index_regs.lo + VFRONT_W'({uop.index_regs, 1'b0});
+    data_regs.lo = VFRONT_W'({micro_op.vd, 1'b0});
+    data_regs.hi = data_regs.lo + VFRONT_W'({micro_op.data_regs, 1'b0});
+    index_regs.lo = VFRONT_W'({micro_op.vs2, 1'b0});
+    index_regs.hi = index_regs.lo + VFRONT_W'({micro_op.index_regs, 1'b0});
     overlap = (data_regs.lo < index_regs.hi) && (index_regs.lo < data_regs.hi);
-    derived.window = (uop.serial && !uop.store && uop.mem_kind inside {MEM_INDEXED, MEM_ORDERED} &&
+    derived.window = (micro_op.serial && !micro_op.store && micro_op.mem_kind inside {MEM_INDEXED, MEM_ORDERED} &&
                       overlap) ? 3'd1 : 3'(LSU_ROWS);
 
     // An unaligned word-mode load writes its last group after its last row
-    derived.flush = !uop.store && derived.word_mode && (derived.offset != '0) &&
+    derived.flush = !micro_op.store && derived.word_mode && (derived.offset != '0) &&
         (derived.batch_end == derived.group_end) && (derived.batch_end != derived.batch_first);
     return derived;
   endfunction
