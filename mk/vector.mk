@@ -41,7 +41,7 @@ test-vector: $(foreach config,$(VECTOR_CONFIGS),$(VECTOR_BUILD)/$(config)/Vtb_ve
 	      +verilator+seed+$$seed > $$log 2>&1; run_status=$$?; \
 	    line=$$(grep -E '^vector: [0-9]+ passed' $$log | tail -1); \
 	    if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
-	    grep -E 'FAIL|Assertion|rate|softmax row|requantize' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
+	    grep -E 'FAIL|Assertion|rate|softmax row|requantize|load behind a store' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \
 	    run_failed=$$(echo "$$line" | awk '{print $$4 + 0}'); \
 	    run_known=0; \
 	    for name in $$(sed -nE 's/^FAIL .*\(check ([a-z0-9_]+)\)$$/\1/p' $$log); do \
