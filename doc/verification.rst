@@ -84,6 +84,10 @@ compare the two. A reference hart that waits where the RTL has gone on
 up to 4000 cycles. Stores are matched byte by byte in order per address,
 because lanes may merge elements into words and order within a vector
 instruction is free. A byte seen on one side only for 20000 cycles fails.
+A byte from the RTL starts to age only once its hart has committed again,
+because the reference makes an instruction's stores when it steps the
+commit, and a serialized vector store into DRAM commits only after the
+write response of its last element.
 AMOs and SC are left out of the store stream, since they are performed in
 the memory. Vector register contents are compared through the stores and
 scalar results that depend on them.
@@ -406,6 +410,15 @@ prints one result line, for example
        or return a wrong value, and after the restart it must boot again and
        find its region intact.
      - DR-10
+   * - ``serial_store``
+     - both
+     - Core 0 makes one ``vsoxei8`` of a whole LMUL=8 group into DRAM,
+       with every write response 200 to 250 cycles late. Each element
+       waits for the response of the one before, so the instruction takes
+       longer than the lockstep match window, and its stores must still
+       match the reference. On the large build elements i and i + 128
+       write one byte, and the later element must remain.
+     -
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word

@@ -27,6 +27,7 @@ Reference::Reference(Env &env) : env_(env) {
   const unsigned harts = fm_model_hart_count(model_);
   pending_.resize(harts);
   stalled_since_.assign(harts, 0);
+  hart_commits_.assign(harts, 0);
   bytes_.resize(harts);
   trace_cycle = &env_.cycle;
 }
@@ -135,7 +136,7 @@ void Reference::match_byte(unsigned hart, uint32_t address, uint8_t value, bool 
     if (queue.empty()) bytes_[hart].erase(address);
     return;
   }
-  queue.push_back(Byte{value, from_rtl, env_.cycle});
+  queue.push_back(Byte{value, from_rtl, env_.cycle, hart_commits_[hart]});
 }
 
 void Reference::compare(const CommitRecord &rtl, const fm_commit_t &model) {
@@ -197,6 +198,7 @@ void Reference::check() {
       }
       compare(rtl, model);
       ++commits_checked_;
+      ++hart_commits_[hart];
       if (model.timed) ++timed_values_;
       if (!is_amo(model.insn)) {
         for (uint32_t i = 0; i < model.store_count; ++i) {
@@ -212,9 +214,18 @@ void Reference::check() {
 
   if (env_.cycle - last_age_check_ < 1000) return;
   last_age_check_ = env_.cycle;
+  // The reference makes an instruction's stores when it steps its commit,
+  // and a serialized vector store commits only after its last element's
+  // response, which can be tens of thousands of cycles after the first
+  // element reached memory. So an RTL byte starts to age only once its hart
+  // has committed again.
   for (unsigned hart = 0; hart < bytes_.size(); ++hart) {
-    for (const auto &entry : bytes_[hart]) {
-      const Byte &oldest = entry.second.front();
+    for (auto &entry : bytes_[hart]) {
+      Byte &oldest = entry.second.front();
+      if (oldest.from_rtl && oldest.commits == hart_commits_[hart]) {
+        oldest.cycle = env_.cycle;
+        continue;
+      }
       if (env_.cycle - oldest.cycle > kStoreMatchLimit) {
         env_.error(format("hart %u store to 0x%08x seen only in the %s", hart, entry.first,
                           oldest.from_rtl ? "RTL" : "reference"));

@@ -78,6 +78,8 @@ class Reference {
     uint8_t value;
     bool from_rtl;
     uint64_t cycle;
+    // Commits of the hart checked when the byte arrived
+    uint64_t commits;
   };
 
   void compare(const CommitRecord &rtl, const fm_commit_t &model);
@@ -88,6 +90,7 @@ class Reference {
   bool lockstep_ = false;
   std::vector<std::deque<CommitRecord>> pending_;
   std::vector<uint64_t> stalled_since_;
+  std::vector<uint64_t> hart_commits_;
   std::vector<std::map<uint32_t, std::deque<Byte>>> bytes_;
   uint64_t commits_checked_ = 0;
   uint64_t stores_checked_ = 0;
