@@ -215,8 +215,12 @@ The APB register block is reset by ``i_rst_n`` only.
      - ``BOOT_ADDR``
      - RW
      - ``0x8000_0000``
-     - Address of the first instruction after a cluster reset. Bits 1:0
-       read as zero.
+     - Address of the first instruction of a hart. A hart takes the value
+       when it starts, that is when its ``FETCH_EN`` bit is set while its
+       cluster is out of reset, or when its cluster leaves reset with the
+       bit set. A value written before the ``FETCH_EN`` write therefore
+       counts, however long ago the cluster left reset. Bits 1:0 read as
+       zero.
    * - ``0x014``
      - ``FETCH_EN``
      - RW

@@ -410,6 +410,14 @@ prints one result line, for example
        or return a wrong value, and after the restart it must boot again and
        find its region intact.
      - DR-10
+   * - ``boot_address``
+     - both
+     - The host waits until the harts of cluster 0 read as available, so
+       the cluster has left reset with the reset value of ``BOOT_ADDR``.
+       It then writes another entry to ``BOOT_ADDR`` and sets ``FETCH_EN``.
+       The first AXI read must cover the new entry, and the program ends
+       with code 1 if it was started from the old one.
+     -
    * - ``serial_store``
      - both
      - Core 0 makes one ``vsoxei8`` of a whole LMUL=8 group into DRAM,

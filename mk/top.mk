@@ -25,7 +25,7 @@ TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
 	counters_abstract
 TOP_TESTS_GATING := gating_barrier barrier_release
-TOP_TESTS_START := serial_store
+TOP_TESTS_START := boot_address serial_store
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -50,7 +50,7 @@ TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
 TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS) reset_refill))
 TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
-TOP_PROGRAMS += $(SW_BUILD)/top/serial_store.elf
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))

@@ -181,6 +181,7 @@ module fm_core
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_boot_addr      (i_boot_addr),
+      .i_idle           (run_r == RUN_IDLE),
       .i_run            (fetch_run),
       .i_redirect       (fetch_redirect),
       .i_redirect_pc    (fetch_redirect_pc),

@@ -18,6 +18,7 @@ module fm_core_fetch
     input logic i_rst_n,
 
     input logic [31:0] i_boot_addr,
+    input logic        i_idle,
     input logic        i_run,
     input logic        i_redirect,
     input logic [31:0] i_redirect_pc,
@@ -66,6 +67,7 @@ module fm_core_fetch
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] outstanding_r;
   logic [31:0] fetch_pc_r;
+  logic [31:0] fetch_addr;
   logic [31:0] pc_r;
   logic kill_r;
   logic fence_i_r;
@@ -83,13 +85,16 @@ module fm_core_fetch
   logic push;
   logic pop;
 
-  assign region = region_of(fetch_pc_r, 3'd0, 24'd0, 24'(L2_BYTES));
+  // A core that has not started has its clock gated, so its pc cannot
+  // follow the boot address. Its first request takes the address directly.
+  assign fetch_addr = i_idle ? {i_boot_addr[31:2], 2'b00} : fetch_pc_r;
+  assign region = region_of(fetch_addr, 3'd0, 24'd0, 24'(L2_BYTES));
 
   fm_core_pmp u_pmp (
       .i_cfg    (i_pmp_cfg),
       .i_addr   (i_pmp_addr),
-      .i_first  (fetch_pc_r[31:2]),
-      .i_last   (fetch_pc_r[31:2]),
+      .i_first  (fetch_addr[31:2]),
+      .i_last   (fetch_addr[31:2]),
       .i_priv   (i_priv),
       .i_read   (1'b0),
       .i_write  (1'b0),
@@ -109,7 +114,7 @@ module fm_core_fetch
   assign push = response_push || fault_push;
 
   assign o_fetch_valid = request;
-  assign o_fetch_addr = fetch_pc_r;
+  assign o_fetch_addr = fetch_addr;
   assign o_fetch_kill = kill_r;
   assign o_fence_i = fence_i_r;
 
@@ -171,9 +176,11 @@ module fm_core_fetch
       end else begin
         outstanding_r <= outstanding_r + COUNT_W'(request_fire) - COUNT_W'(i_fetch_rsp_valid);
       end
-      if (request_fire) fetch_pc_r <= fetch_pc_r + 32'd4;
+      if (request_fire) fetch_pc_r <= fetch_addr + 32'd4;
+      else if (i_idle) fetch_pc_r <= fetch_addr;
       if (fault_push) stopped_r <= 1'b1;
       if (i_take) pc_r <= o_pc_next;
+      if (i_idle) pc_r <= i_boot_addr;
     end
   end
 
@@ -202,6 +209,14 @@ module fm_core_fetch
     @(posedge i_clk) disable iff (!i_rst_n) i_take |-> o_valid;
   endproperty
   assert property (p_take_valid);
+
+  // Until the core starts, the pc is the boot address
+  property p_idle_boot_pc;
+    @(posedge i_clk) disable iff (!i_rst_n) i_idle && !i_redirect |=> pc_r == $past(
+        i_boot_addr
+    );
+  endproperty
+  assert property (p_idle_boot_pc);
 
   property p_request_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_fetch_valid && !i_fetch_ready && !i_redirect |=>
