@@ -84,6 +84,10 @@ compare the two. A reference hart that waits where the RTL has gone on
 up to 4000 cycles. Stores are matched byte by byte in order per address,
 because lanes may merge elements into words and order within a vector
 instruction is free. A byte seen on one side only for 20000 cycles fails.
+A byte from the RTL starts to age only once its hart has committed again,
+because the reference makes an instruction's stores when it steps the
+commit, and a serialized vector store into DRAM commits only after the
+write response of its last element.
 AMOs and SC are left out of the store stream, since they are performed in
 the memory. Vector register contents are compared through the stores and
 scalar results that depend on them.
@@ -511,6 +515,23 @@ prints one result line, for example
        from DRAM is the slow read. The stale read is a core load, and the
        third line's load must return its own word.
      - DR-7, R-3
+   * - ``boot_address``
+     - both
+     - The host waits until the harts of cluster 0 read as available, so
+       the cluster has left reset with the reset value of ``BOOT_ADDR``.
+       It then writes another entry to ``BOOT_ADDR`` and sets ``FETCH_EN``.
+       The first AXI read must cover the new entry, and the program ends
+       with code 1 if it was started from the old one.
+     -
+   * - ``serial_store``
+     - both
+     - Core 0 makes one ``vsoxei8`` of a whole LMUL=8 group into DRAM,
+       with every write response 200 to 250 cycles late. Each element
+       waits for the response of the one before, so the instruction takes
+       longer than the lockstep match window, and its stores must still
+       match the reference. On the large build elements i and i + 128
+       write one byte, and the later element must remain.
+     -
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
