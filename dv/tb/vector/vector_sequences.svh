@@ -646,6 +646,47 @@ function automatic void run_ordering();
   push_check("ordering");
 endfunction
 
+// Strided accesses down one bank at SEW 8 with EEW 32 data, as in the
+// contention phase of the top-level vector chain test
+function automatic void run_one_bank_narrow();
+  for (int round = 0; round < 8; round++) begin
+    bit [31:0] base;
+    bit [31:0] stride;
+    int count;
+    int load_log;
+    vinsn_t v;
+    // Odd rounds above 32 KiB, where the fourth core's area lies
+    base = LOCAL_BASE + ((round % 2 == 0) ? 32'h2000 : 32'h8400) + 4 * BANKS * $urandom_range(3);
+    stride = BANKS * 4;
+    count = 16;
+    // SEW and LMUL code of the masked load, SEW 32 and LMUL 4 in one round of four
+    load_log = (round % 4 == 2) ? 2 : 0;
+    // Random mask in v0
+    push_insn(make(opv(6'b010111, 1'b1, 0, 0, OPIVX, 0), 2, 0, vlmax(2, 0), 0, $urandom(), 0));
+    // SEW 32 store and load down the bank
+    v = make(memory_insn(1, 2, 1, 0, 4, 16), 2, 3, count, 0, base, stride);
+    v.serial = needs_serial(v);
+    push_insn(v);
+    v = make(memory_insn(0, 2, 1, 0, 4, 8), 2, 3, count, 0, base, stride);
+    v.serial = needs_serial(v);
+    push_insn(v);
+    // SEW 8 byte store into each word, then the masked word load at EMUL 4
+    if (round % 4 != 3) begin
+      v = make(memory_insn(1, 2, 1, 0, 1, 24), 0, 0, count, 0, base + 1, stride);
+      v.serial = needs_serial(v);
+      push_insn(v);
+    end
+    v = make(memory_insn(0, 2, 0, 0, 4, 8), load_log, load_log, count, 0, base, stride);
+    v.serial = needs_serial(v);
+    push_insn(v);
+    // Chained store of the loaded group
+    v = make(memory_insn(1, 0, 1, 0, 4, 8), 2, 3, count, 0, LOCAL_BASE + 32'h3800, 0);
+    v.serial = needs_serial(v);
+    push_insn(v);
+    push_check($sformatf("one-bank strided word load at SEW 8, round %0d", round));
+  end
+endfunction
+
 function automatic vinsn_t serial(vinsn_t v);
   v.serial = 1'b1;
   return v;
@@ -838,6 +879,15 @@ task automatic run_all();
     drain();
     return;
   end
+  if ($test$plusargs("onebank")) begin
+    int stall;
+    if (!$value$plusargs("stall=%d", stall)) stall = 50;
+    run_one_bank_narrow();
+    stall_percent = stall;
+    run_one_bank_narrow();
+    drain();
+    return;
+  end
   if ($test$plusargs("restart")) begin
     run_compare_overlap();
     for (int data_bytes = 2; data_bytes <= 4; data_bytes += 2) begin
@@ -856,6 +906,8 @@ task automatic run_all();
   drain();
   stall_percent = 60;
   run_ordering();
+  drain();
+  run_one_bank_narrow();
   drain();
   stall_percent = 20;
   run_random(400, "random");
