@@ -661,23 +661,25 @@ function automatic void run_one_bank_narrow();
     count = 16;
     // SEW and LMUL code of the masked load, SEW 32 and LMUL 4 in one round of four
     load_log = (round % 4 == 2) ? 2 : 0;
+    // The stride register field names x24 (s8), as in the program
     // Random mask in v0
     push_insn(make(opv(6'b010111, 1'b1, 0, 0, OPIVX, 0), 2, 0, vlmax(2, 0), 0, $urandom(), 0));
     // SEW 32 store and load down the bank
-    v = make(memory_insn(1, 2, 1, 0, 4, 16), 2, 3, count, 0, base, stride);
+    v = make(memory_insn(1, 2, 1, 24, 4, 16), 2, 3, count, 0, base, stride);
     v.serial = needs_serial(v);
     push_insn(v);
-    v = make(memory_insn(0, 2, 1, 0, 4, 8), 2, 3, count, 0, base, stride);
+    v = make(memory_insn(0, 2, 1, 24, 4, 8), 2, 3, count, 0, base, stride);
     v.serial = needs_serial(v);
     push_insn(v);
     // SEW 8 byte store into each word, then the masked word load at EMUL 4
     if (round % 4 != 3) begin
-      v = make(memory_insn(1, 2, 1, 0, 1, 24), 0, 0, count, 0, base + 1, stride);
+      v = make(memory_insn(1, 2, 1, 24, 1, 24), 0, 0, count, 0, base + 1, stride);
       v.serial = needs_serial(v);
       push_insn(v);
     end
-    v = make(memory_insn(0, 2, 0, 0, 4, 8), load_log, load_log, count, 0, base, stride);
-    v.serial = needs_serial(v);
+    // Serialized in the last four rounds
+    v = make(memory_insn(0, 2, 0, 24, 4, 8), load_log, load_log, count, 0, base, stride);
+    v.serial = needs_serial(v) || (round >= 4);
     push_insn(v);
     // Chained store of the loaded group
     v = make(memory_insn(1, 0, 1, 0, 4, 8), 2, 3, count, 0, LOCAL_BASE + 32'h3800, 0);
