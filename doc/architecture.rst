@@ -1344,8 +1344,8 @@ in a cycle booked for it.
      - 128 cycles, 8 INT8 MACs per cycle
    * - Dot products, 64 x ``vdot4.vv`` beside LMUL=4 loads and stores
        (check: at most 130 cycles)
-     - 131 to 140 cycles, no bank-port wait, known failure
-     - 128 to 138 cycles, no bank-port wait, known failure
+     - 128 cycles, no bank-port wait
+     - 128 cycles, no bank-port wait
    * - ``vadd.vv`` at LMUL 1 to 8 beside 16 back-to-back ``vdot4.vv``
      - at most one cycle lost, dot products stay back to back
      - the same
@@ -1367,10 +1367,9 @@ Dot products beside memory instructions took 212 cycles while the
 scoreboard's eight entries retired in program order. A load held the oldest
 entry for about 20 cycles, dispatch stopped seven instructions later and
 the multiply pipe ran dry. Entries are now freed out of order and there are
-twelve of them. With 20% random bank stalls a load or store can still wait
-for room in its two-entry port queue, and because dispatch is in order the
-dot products behind it wait too (the test prints these held cycles), so
-the check stays in as a known failure. The banks cost the small build's
+twelve of them, and with two memory instructions in flight a load or store
+no longer waits long for room in its port queue, so the dot products run
+back to back beside them on both builds. The banks cost the small build's
 softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build.

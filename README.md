@@ -45,6 +45,9 @@ written in SystemVerilog.
 - A power controller per cluster with the AMBA Q-channel, and a clock gate in
   front of every core, vector unit, the instruction cache, the DMA, the
   peripheral bus and the shared memory, whose banks are gated one by one.
+  Inside each vector unit the lane pipes (ALU, multiply, NLU), the
+  register-file banks, the multiply and NLU controllers and the load-store
+  unit have gates of their own.
 - Mesh routers with two virtual networks of two VCs each, and an AXI4 bridge
   with 16 read and 16 write IDs, a reorder buffer and same-address ordering.
 
@@ -70,8 +73,9 @@ by commit) and `make mutants` (the mutant table in `dv/mutants/`) in one make
 on `JOBS` job slots. It prints when each stage finished and ends with
 `ci: N passed, M failed`. `.ci/run` installs the packages it needs first,
 ccache among them. Other targets: `make model` (Murphi models, needs the
-`rumur` package), `make formal` (SymbiYosys), `make gating-bits` (regenerates
-the flop-bit table of the clock gates after a change to cluster RTL),
+`rumur` package), `make formal` (SymbiYosys, about 5 CPU-minutes, outside
+CI because of its run time), `make gating-bits` (regenerates the flop-bit
+table of the clock gates after a change to cluster RTL, about 6 CPU-minutes),
 `make synth` and `make pnr` (OpenROAD flow in `$FLOW_HOME`).
 
 Tools: Verilator 5, slang, Yosys with the slang front end, SymbiYosys,
@@ -89,10 +93,13 @@ the customer's requirements.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 237 cycles (small build: 491) | `make test-vector` |
+| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 232 cycles (small build: 477) | `make test-vector` |
 | Softmax, same row at the top level, second row of a run (code warm in the instruction cache, row already in shared memory) | 256 cycles | 258 cycles, missed (first row of the run, cold: 296; small build: 646) | `make test-top` (`softmax_target`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
-| 64 `vdot4.vv` beside LMUL 4 loads and stores | none | 212 cycles (small build: 207), no wait for a register-file port | `make test-vector` |
+| 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
+| `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
+| `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
+| A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.40 MAC per cycle per core, 71.2%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.26 of 8, 78.3%) | `make test-top` (`gemm_target`, `gemm`) |
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 96.9% of 200,837 flop bits (small build: 92.1% of 76,877) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
@@ -121,11 +128,12 @@ synthesis, because input hold is left to the flow's repair. Layout
 Work may land with the items below. A release has none of them. Failing
 top-level tests are listed in `dv/tests/known_failures.txt`.
 
-- `random_errors_1` fails on the large build in lockstep comparison: hart 3
-  makes a byte store to `0x8000_7DD1` in its DRAM window that the reference
-  model never makes. It passes in end-state comparison and on the small build.
-  The cause, in the RTL or the model, has not been found, so it may be data
-  corruption.
+- Lockstep comparison reports a store seen only in the RTL once its hart has
+  committed again and 20,000 cycles have passed, because a serialized vector
+  store into DRAM commits only after its last write response. A stray store
+  made after a hart's last commit, or in the last 20,000 cycles of a test, is
+  therefore not reported by lockstep. The end-state comparison of the result
+  region still covers it.
 - The top-level softmax takes 258 cycles on a warm row against the 256-cycle
   target (`softmax_target`), after two attempts (309 cycles on the first,
   cold measurement).
@@ -134,14 +142,15 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   clearing of each block do not fully overlap its 512 cycles of dot products.
   The design review's finding R-5 (the ALU pipe waits while the multiply pipe
   issues every cycle) is a likely part of the cause.
-- 64 dot products beside LMUL 4 vector loads and stores take 212 cycles
-  instead of 128, for a reason not yet found. A rate check written for this
-  case failed and was turned into a printed measurement of `make test-vector`
-  instead of staying in as a failing check.
-- The vector load-store unit still finishes one memory instruction before it
-  takes the next. The architecture document describes the overlap it should
-  have, and the design review's findings R-5 to R-9 on the banked register
-  file and that overlap have no test yet.
+- `vector_chain` fails on the large build. After a strided load at SEW 8
+  with 32-bit elements down one bank, core 3 of cluster 0 gets one stale word
+  in bytes 0, 2 and 3 of three elements, with values that change with the
+  seed, so uninitialized state reaches the register file. Memory holds the
+  right words, a FENCE does not help, and the small build passes, as does a
+  similar sequence in the vector unit's own testbench. The cause has not been
+  found, so this is a possible data corruption in the design.
+- Beside a 16-bit NLU stream another pipe can issue only every other cycle,
+  found by reasoning from the bank bookings and not measured.
 - `debug_busy` fails on both builds because every abstract command finishes
   before the next DMI access reaches the debug module, so the busy rules of
   `cmderr` cannot be reached from the APB. The debug module's own testbench
@@ -153,24 +162,22 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
 - Input hold is left to the flow's repair after clock tree synthesis, which
   has not been run on the real units. Before it, `fm_memtile` shows -18 ps of
   hold into its reorder-buffer macro.
-- The vector unit is gated as a whole per core. The lane pipes (ALU,
-  multiply, NLU, load-store) and the register-file slices have no clock gates
-  of their own.
-- `make formal`: the router packet-order proof does not pass. The formal
-  stand-in of the clock gate ignores its enable, and an enable-honouring model
-  with `multiclock on` did not finish in 30 minutes. Formal and coverage are
-  not yet part of CI.
+- Inside the vector unit the ALU controller with the mask unit and the
+  reduction tree, the sequencer and the bank arbiter stay on the vector
+  unit's clock, and the load-store unit is gated as a whole rather than per
+  lane.
+- `make formal` and coverage are not part of CI, because of their run time.
+  The Q-channel proof of `fm_power` uses a drain limit of 6 cycles instead of
+  4096, and the shared-memory proofs keep three ports and two banks.
 - The gating table `syn/fm_gating_bits.tsv` must be regenerated with
   `make gating-bits` after any change to cluster RTL, which
   `test-gating-table` enforces.
-- `BOOT_ADDR` is taken when a cluster leaves reset, as the interface
-  specification states. After the block reset the host can therefore only
-  boot another address through `ndmreset` or a Q-channel stop.
-- Top-level cases not yet written: a store and a load of one DRAM word from
-  two clusters, DMA from shared memory to L2 in 2D and 3D, and every cluster
-  reading one cluster's shared memory while the AXI read channel stalls. The
-  epoch aliasing of design review R-3 could not be provoked at the top level.
-- The debug and counter units have no rows in the mutant table yet.
+- The epoch aliasing of design review R-3 cannot be reached from the ports,
+  because a cluster is held after every `ndmreset` until every earlier
+  response has returned. `reset_epoch` and `reset_epoch_load` show a stale
+  response arriving after two quick resets and the cluster waiting for it.
+- The performance counters have no rows of their own in the mutant table.
+  Their lines in `fm_core_csr.sv` are drawn only as part of the core unit.
 - `make ci` has not been timed on two cores. On six cores it took 23 min 26 s,
   and the large build's per-module elaboration alone is one Yosys job of
   about 23 minutes, so the 30-minute limit on two cores is not met.
