@@ -308,7 +308,7 @@ list in the README repeats every row that is not yet covered.
        stores a tile with ``vse32``, fences and arrives at a barrier, and
        core 1 checks the tile from its last word and the DRAM word at
        once, in eight rounds)
-     - passes on the small build in lockstep. The core already waited for
+     - passes on both builds in lockstep. The core already waited for
        an empty issue queue and an idle vector unit, which covers the case.
        FENCE now also waits for the range table to be empty, as specified.
        On a copy whose FENCE waits only for the issue queue and the posted

@@ -94,14 +94,14 @@ the customer's requirements.
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 232 cycles (small build: 477) | `make test-vector` |
-| Softmax, same row at the top level, second row of a run (code warm in the instruction cache, row already in shared memory) | 256 cycles | 258 cycles, missed (first row of the run, cold: 296; small build: 646) | `make test-top` (`softmax_target`) |
+| Softmax, same row at the top level, second row of a run (code warm in the instruction cache, row already in shared memory) | 256 cycles | 253 cycles on the CI seed 1, missed on seeds 2 and 3 (322 and 387); first row of the run, cold: 296; small build: 601 | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
-| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.40 MAC per cycle per core, 71.2%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.26 of 8, 78.3%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 96.9% of 200,837 flop bits (small build: 92.1% of 76,877) | `make test-top` (`gating_barrier`) |
+| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.43 MAC per cycle per core, 71.4%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.28 of 8, 78.5%) | `make test-top` (`gemm_target`, `gemm`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 207,929 flop bits (small build: 92.5% of 80,217) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
@@ -134,14 +134,13 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   made after a hart's last commit, or in the last 20,000 cycles of a test, is
   therefore not reported by lockstep. The end-state comparison of the result
   region still covers it.
-- The top-level softmax takes 258 cycles on a warm row against the 256-cycle
-  target (`softmax_target`), after two attempts (309 cycles on the first,
-  cold measurement).
+- The top-level softmax meets the 256-cycle target on a warm row only on
+  the CI seed (253 cycles at seed 1, `softmax_target`). Seeds 2 and 3 take
+  322 and 387 cycles, so the target is missed after two attempts (309 and
+  258 cycles before).
 - The GEMM compute loop reaches 71.2% of peak against 75% (`gemm_target`),
   after two attempts. The B loads, requantize, packing and accumulator
   clearing of each block do not fully overlap its 512 cycles of dot products.
-  The design review's finding R-5 (the ALU pipe waits while the multiply pipe
-  issues every cycle) is a likely part of the cause.
 - `vector_chain` fails on the large build. After a strided load at SEW 8
   with 32-bit elements down one bank, core 3 of cluster 0 gets one stale word
   in bytes 0, 2 and 3 of three elements, with values that change with the
