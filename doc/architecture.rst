@@ -1178,7 +1178,10 @@ the queues, and rows commit from the oldest one, so the rows of Y simply
 commit after those of X. Each row keeps its slot and batch number, and the
 commit logic reads the instruction fields of the row's slot. A serialized
 instruction starts with the ring at row 0, so that the element tag of a
-network response still names its row. The last group of an unaligned
+network response still names its row. An abort frees every row and moves
+the allocation pointer back to the commit row, so the next instruction
+takes its first row exactly where the commit logic looks next, whether it
+is serialized or not. The last group of an unaligned
 word-mode load is written in a cycle of its own after its last row, and no
 row commits in that cycle. An instruction is done once it is on the drain
 side and no row of its slot is left.
@@ -1215,6 +1218,10 @@ instruction, which is the only one when it is serialized.
    * - ``p_align_empty``
      - ``fm_vlsu_commit``
      - The ring is empty when a serialized instruction resets it
+   * - ``p_ring_pointers``
+     - ``fm_vlsu_commit``
+     - The taken rows run from the commit row to the allocation row, also
+       after an abort
 
 ``make test-vector`` covers the rules with pairs of memory instructions
 checked against the model, once under 40% bank stalls and once with held

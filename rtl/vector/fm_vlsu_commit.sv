@@ -125,8 +125,13 @@ module fm_vlsu_commit
       aborted_r <= 1'b0;
     end else begin
       if (o_abort) begin
+        // The abort frees rows from the commit row on, so allocation goes
+        // back to the commit row. A plain instruction after the abort starts
+        // without an align and would otherwise take rows past an empty
+        // commit row, which then receives a later batch and commits it first.
         row_allocated_r <= '0;
         rows_in_use_r   <= '0;
+        alloc_row_r     <= commit_row_r;
         aborted_r       <= 1'b1;
       end else begin
         if (o_commit) begin
@@ -337,6 +342,12 @@ module fm_vlsu_commit
     @(posedge i_clk) disable iff (!i_rst_n) i_align |-> o_empty && !flush_r;
   endproperty
   assert property (p_align_empty);
+
+  // The taken rows run from the commit row to the allocation row
+  property p_ring_pointers;
+    @(posedge i_clk) disable iff (!i_rst_n) alloc_row_r == ROW_W'(commit_row_r + rows_in_use_r);
+  endproperty
+  assert property (p_ring_pointers);
 
   property p_rows_counted;
     @(posedge i_clk) disable iff (!i_rst_n) rows_in_use_r == (ROW_W + 1)'($countones(

@@ -917,6 +917,10 @@ task automatic run_all();
     run_rates();
     return;
   end
+  if ($test$plusargs("abort")) begin
+    run_abort_then_plain();
+    return;
+  end
   run_sweep();
   if ($test$plusargs("sweep")) begin
     drain();
@@ -948,6 +952,7 @@ task automatic run_all();
   drain();
   stall_percent = 20;
   run_faults();
+  run_abort_then_plain();
   run_compare_overlap();
   for (int data_bytes = 2; data_bytes <= 4; data_bytes += 2) begin
     run_indexed_restart(data_bytes, 1'b0);
@@ -1504,4 +1509,23 @@ task automatic run_faults_with_younger();
       "store to a read-only PMP region with a load behind it");
   set_pmp('0, '0, 1'b0);
   stall_percent = saved_stall;
+endtask
+
+// A serialized remote load stops at an error response in batch 1, 2 or 3
+// while rows of its own are still taken, and two plain loads of two batches
+// each follow it. The plain loads must take their rows from the row the
+// commit side looks at next, so that both commit in program order.
+task automatic run_abort_then_plain();
+  allow_remote = 1'b1;
+  for (int error_batch = 1; error_batch < 4; error_batch++) begin
+    drain();
+    push_insn(serial(make(memory_insn(0, 0, 1, 0, 4, 16), 2, 1, vlmax(2, 1), 0,
+                          ERROR_BASE - 32'(16 * LANES * error_batch / 4), 0)));
+    push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1000, 0));
+    push_insn(make(memory_insn(0, 0, 1, 0, 4, 24), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1200, 0));
+    push_insn(make(memory_insn(1, 0, 1, 0, 4, 8), 2, 0, vlmax(2, 0), 0, LOCAL_BASE + 32'h1400, 0));
+    push_check($sformatf("plain loads behind an error response in batch %0d", error_batch));
+  end
+  drain();
+  allow_remote = 1'b0;
 endtask
