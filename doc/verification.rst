@@ -919,14 +919,23 @@ Checking only the flat design took ``make elab-small`` from 108 s to 65 s
 of CPU, but the check of each module finds undriven nets behind outputs that
 the flat design drops, so both checks stay on the small build.
 
-The whole ``make ci`` was run once on a clean checkout as ``.ci/run`` runs
+The whole ``make ci`` was first run on a clean checkout as ``.ci/run`` runs
 it, restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) while
-another Yosys job ran beside it. It took 23 min 26 s: lint finished after
-11 min 22 s, the mutants after 12 min 16 s, and the large build's
-elaboration, one Yosys job, after 23 min 24 s. That single job sets the
-time, and the simulations and mutants need far more than the remaining core
-of a two-core machine for the same span, so ``make ci`` on two cores has
-not been timed and the limit of 30 minutes is not met.
+another Yosys job ran beside it. It took 23 min 26 s, and the large build's
+elaboration, one Yosys job of 23 min 24 s, set the time.
+
+With the merged elaboration, the ``-O1`` compiles and the tests started
+first, ``make ci JOBS=2`` was run on a clean checkout restricted to two cores
+(``taskset -c 0,1``) while a six-core CI run and a synthesis job used the
+other cores. It took 67 min 17 s, so the limit of 30 minutes is missed. That
+run was made on the commit before the load-store unit's abort fix, where
+``random_errors_1`` on the large build ran to its watchdog of 2,500,000
+cycles and ``random_errors_2`` stopped on an assertion. The test stage
+counts most of the time. The top-level suite now holds 70 tests on the
+large build and 65 on the small one. Of the parts timed one by one, the
+small build's harness compiled in 370 s of CPU, a core mutant took about
+45 s of CPU (38 mutants run in CI), and the large build's tests of the
+earlier suite took from under 1 s to 34 s of CPU each.
 
 Debug and counter tests
 -----------------------

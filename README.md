@@ -107,12 +107,12 @@ the customer's requirements.
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
-| `make ci` on two cores | 30 minutes | not measured; 23 min 26 s on six cores (`taskset -c 2-7`), where the large build's elaboration, one Yosys job of about 23 minutes, sets the time | `make ci` |
+| `make ci` on two cores | 30 minutes | 67 min 17 s, missed (`taskset -c 0,1`, `JOBS=2`, on the commit before the last load-store fix, with one test running to its watchdog) | `make ci` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
 | `fm_core` at the slow corner before placement | no negative slack | 44,107 cells, worst +583.9 ps, measured before the WFI wake change | `make synth SYN_TOP=fm_core` |
-| `fm_vector` at the slow corner before placement | no negative slack | about 450,000 cells, worst +316.5 ps, measured before the register-file banks | `make synth SYN_TOP=fm_vector` |
+| `fm_vector` before placement | no negative slack | 333,189 cells, worst +310.3 ps slow corner, +1192.1 ps fast corner, measured with the register-file banks but before the lane clock gates, the odd write delays, the twelve-entry scoreboard and the load-store overlap | `make synth SYN_TOP=fm_vector` |
 | `fm_tcdm` at the slow corner before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps | `make synth SYN_TOP=fm_tcdm` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
@@ -155,8 +155,12 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   `cmderr` cannot be reached from the APB. The debug module's own testbench
   checks them.
 - `make synth SYN_TOP=fm_top` has not completed. Its only run was stopped in
-  Yosys after about 1.5 hours on a shared machine. `fm_cluster` and the banked
-  `fm_vector` have not been timed, so there is no whole-design timing figure.
+  Yosys after about 1.5 hours on a shared machine. `fm_cluster` has not been
+  timed, so there is no whole-design timing figure. `fm_vector` was timed
+  before its latest changes (lane clock gates, odd write delays, a
+  twelve-entry scoreboard with an age matrix, the mask word queue and the
+  load-store overlap), and the core before its boot-address change, so both
+  need a new run. The flattened `fm_vector` run gives no cells by submodule.
   The netlist has not run a top-level test.
 - Input hold is left to the flow's repair after clock tree synthesis, which
   has not been run on the real units. Before it, `fm_memtile` shows -18 ps of
@@ -177,8 +181,11 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   response arriving after two quick resets and the cluster waiting for it.
 - The performance counters have no rows of their own in the mutant table.
   Their lines in `fm_core_csr.sv` are drawn only as part of the core unit.
-- `make ci` has not been timed on two cores. On six cores it took 23 min 26 s,
-  and the large build's per-module elaboration alone is one Yosys job of
-  about 23 minutes, so the 30-minute limit on two cores is not met.
+- `make ci` takes 67 min 17 s on two cores against the 30-minute limit,
+  after two attempts (the large build's elaboration went from about 24 to
+  under 3 CPU-minutes, and the unit models compile at `-O1`). The time goes
+  into the C++ compiles of the Verilator models, both top-level harnesses
+  among them, the 135 top-level tests and the 38 mutant copies. The share of
+  each was not measured in one run.
 - With `i_test_en` high, the router's buffer entries all load the link flit,
   so test mode is for scan only.
