@@ -114,6 +114,7 @@ the customer's requirements.
 | `fm_core` at the slow corner before placement | no negative slack | 44,107 cells, worst +583.9 ps, measured before the WFI wake change | `make synth SYN_TOP=fm_core` |
 | `fm_vector` before placement | no negative slack | 333,189 cells, worst +310.3 ps slow corner, +1192.1 ps fast corner, measured with the register-file banks but before the lane clock gates, the odd write delays, the twelve-entry scoreboard and the load-store overlap | `make synth SYN_TOP=fm_vector` |
 | `fm_tcdm` at the slow corner before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps | `make synth SYN_TOP=fm_tcdm` |
+| Formal proofs: Q-channel and clock-gate rule of `fm_power`, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
