@@ -937,6 +937,10 @@ small build's harness compiled in 370 s of CPU, a core mutant took about
 45 s of CPU (38 mutants run in CI), and the large build's tests of the
 earlier suite took from under 1 s to 34 s of CPU each.
 
+On the commit with the abort fix, ``.ci/run`` on six cores
+(``taskset -c 2-7``) took 26 min 19 s, and its only failures were the
+listed known issues.
+
 Debug and counter tests
 -----------------------
 

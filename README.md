@@ -36,7 +36,8 @@ written in SystemVerilog.
   external debug, a four-entry vector issue queue.
 - Vector unit: an RVV integer subset at SEW 8, 16 and 32 with LMUL 1 to 8,
   masks and vstart, widening sum reductions, custom 4xINT8 dot products and
-  requantize, chaining between pipes at element-group granularity.
+  requantize, chaining between pipes at element-group granularity, and two
+  memory instructions in flight in the load-store unit.
 - Non-linear unit: exponential (range reduction and [2,2] Pade), multi-scale
   reciprocal, inverse square root and a seven-segment GELU, with no divider.
 - Shared memory with a round-robin crossbar, two-cycle latency, AMOs and LR/SC.
@@ -139,7 +140,7 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   the CI seed (253 cycles at seed 1, `softmax_target`). Seeds 2 and 3 take
   322 and 387 cycles, so the target is missed after two attempts (309 and
   258 cycles before).
-- The GEMM compute loop reaches 71.2% of peak against 75% (`gemm_target`),
+- The GEMM compute loop reaches 71.4% of peak against 75% (`gemm_target`),
   after two attempts. The B loads, requantize, packing and accumulator
   clearing of each block do not fully overlap its 512 cycles of dot products.
 - `vector_chain` fails on the large build. After a strided load at SEW 8
