@@ -770,7 +770,10 @@ sleep requests (WFI and wait loads), in that order. ``mcycle`` and
 their upper halves read zero. ``mcountinhibit`` implements bits 0 and 2 to
 8. A write to ``mcountinhibit`` takes effect from the next instruction, so
 the writing instruction is still counted under the old setting. Counters do
-not advance while the core's clock is gated.
+not advance while the core's clock is gated. ``mcounteren`` implements the
+same bits and resets to zero. In user mode a read of ``cycle``, ``instret``
+or ``hpmcounter3`` to ``hpmcounter8`` (or of their upper halves) whose bit
+in ``mcounteren`` is clear raises an illegal-instruction exception.
 
 Vector instructions
 -------------------
