@@ -70,15 +70,8 @@ def normalized(body, name, canonical):
     return "".join(text)
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("input")
-    parser.add_argument("output")
-    args = parser.parse_args()
-
-    with open(args.input) as handle:
-        header, modules, order = parse(handle)
-
+def classes(modules, order):
+    """Maps every module to the first module of its class of equal netlists."""
     # Children before parents, so that a parent compares its children by class
     visited, postorder = set(), []
     for root in order:
@@ -98,20 +91,38 @@ def main():
     for name in postorder:
         digest = hashlib.sha256(normalized(modules[name], name, canonical).encode()).hexdigest()
         canonical[name] = first_of_class.setdefault(digest, name)
+    return canonical
 
-    kept = [name for name in order if canonical[name] == name]
+
+def write_merged(handle, header, modules, order, canonical):
+    """Writes the first module of each class, with submodule types pointing at first modules."""
+    handle.writelines(header)
+    for name in order:
+        if canonical[name] != name:
+            continue
+        for line in modules[name]:
+            stripped = line.lstrip()
+            if stripped.startswith("cell "):
+                fields = stripped.split()
+                if fields[1] in canonical and canonical[fields[1]] != fields[1]:
+                    fields[1] = canonical[fields[1]]
+                    line = line[:len(line) - len(stripped)] + " ".join(fields) + "\n"
+            handle.write(line)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("input")
+    parser.add_argument("output")
+    args = parser.parse_args()
+
+    with open(args.input) as handle:
+        header, modules, order = parse(handle)
+    canonical = classes(modules, order)
     with open(args.output, "w") as handle:
-        handle.writelines(header)
-        for name in kept:
-            for line in modules[name]:
-                stripped = line.lstrip()
-                if stripped.startswith("cell "):
-                    fields = stripped.split()
-                    if fields[1] in canonical and canonical[fields[1]] != fields[1]:
-                        fields[1] = canonical[fields[1]]
-                        line = line[:len(line) - len(stripped)] + " ".join(fields) + "\n"
-                handle.write(line)
-    print(f"elab_dedup: {len(order)} modules, {len(kept)} distinct")
+        write_merged(handle, header, modules, order, canonical)
+    kept = sum(1 for name in order if canonical[name] == name)
+    print(f"elab_dedup: {len(order)} modules, {kept} distinct")
 
 
 if __name__ == "__main__":

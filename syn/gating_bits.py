@@ -10,6 +10,8 @@ import subprocess
 import sys
 import tempfile
 
+import elab_dedup
+
 BUILDS = {
     "large": {"CLUSTERS": 4, "CORES": 4, "LANES": 4, "BANKS": 32, "BANK_WORDS": 1024,
               "L2_BYTES": 512 * 1024, "MESH_X": 2},
@@ -73,66 +75,6 @@ def yosys(commands, log):
                        stderr=subprocess.STDOUT)
 
 
-def read_modules(path):
-    """Splits an RTLIL file into its modules, each with the attribute lines above it."""
-    modules = {}
-    pending = []
-    name = None
-    with open(path) as handle:
-        for line in handle:
-            if name is None:
-                if line.startswith("module "):
-                    name = line.split()[1][1:]
-                    body = pending + [line]
-                    pending = []
-                elif line.startswith("attribute "):
-                    pending.append(line)
-                else:
-                    pending = []
-            else:
-                body.append(line)
-                if line == "end\n":
-                    modules[name] = body
-                    name = None
-    return modules
-
-
-def module_classes(modules):
-    """Hashes each module so that modules with equal netlists share a hash.
-
-    Slang gives every instance a module of its own, so each core, lane and bank
-    would be processed again. Generated names are numbered in order of
-    appearance and submodule types are replaced by their own hashes, so
-    modules that differ only in names hash alike and any other difference
-    gives another hash.
-    """
-    hashes = {}
-
-    def visit(name):
-        if name in hashes:
-            return hashes[name]
-        renamed = {}
-        digest = hashlib.sha256()
-        for line in modules[name]:
-            tokens = line.split()
-            if tokens[0] == "module":
-                continue
-            for index, token in enumerate(tokens):
-                if tokens[0] == "cell" and index == 1:
-                    if token[1:] in modules:
-                        token = "<" + visit(token[1:]) + ">"
-                elif token.startswith("$"):
-                    token = renamed.setdefault(token, f"${len(renamed)}")
-                digest.update(token.encode() + b" ")
-            digest.update(b"\n")
-        hashes[name] = digest.hexdigest()
-        return hashes[name]
-
-    for name in modules:
-        visit(name)
-    return hashes
-
-
 def is_gate(kind):
     return kind == "fm_clock_gate" or kind.startswith("fm_clock_gate$")
 
@@ -147,25 +89,15 @@ def run_yosys(file_list, build, script, work):
           f"--top fm_cluster {params}; blackbox fm_fakeram_1rw* fake*; hierarchy -top fm_cluster; "
           f"proc; opt_clean; write_rtlil {elaborated}", os.path.join(work, f"{build}_elaborate.log"))
 
-    # Every instance of a class is given the class's first module
-    modules = read_modules(elaborated)
-    hashes = module_classes(modules)
-    first = {}
-    for name in sorted(modules):
-        first.setdefault(hashes[name], name)
-    representative = {name: first[hashes[name]] for name in modules}
+    # Instances with equal netlists share the first module of their class
+    with open(elaborated) as handle:
+        header, modules, order = elab_dedup.parse(handle)
+    canonical = elab_dedup.classes(modules, order)
     shared = os.path.join(work, f"{build}_shared.il")
     with open(shared, "w") as handle:
-        for name, body in modules.items():
-            if representative[name] != name:
-                continue
-            for line in body:
-                tokens = line.split()
-                if tokens[0] == "cell" and tokens[1][1:] in modules:
-                    line = line.replace(tokens[1], "\\" + representative[tokens[1][1:]], 1)
-                handle.write(line)
-    blackboxes = {name for name, body in modules.items() if representative[name] == name
-                  and any(line.strip() == "attribute \\blackbox 1" for line in body)}
+        elab_dedup.write_merged(handle, header, modules, order, canonical)
+    blackboxes = {name[1:] for name in order if canonical[name] == name
+                  and any(line.strip() == "attribute \\blackbox 1" for line in modules[name])}
 
     netlist = os.path.join(work, f"{build}.json")
     yosys(f"read_rtlil {shared}; script {script}; write_json {netlist}",
