@@ -35,6 +35,26 @@ class Program {
   std::string path_;
 };
 
+// Compares the DRAM bytes from symbol begin to symbol end with the reference
+inline void compare_with_reference(Sim &sim, const Program &program, const std::string &begin,
+                                   const std::string &end) {
+  const uint32_t first = program.symbol(begin);
+  const uint32_t last = program.symbol(end);
+  std::vector<uint8_t> rtl(last - first);
+  std::vector<uint8_t> model(last - first);
+  sim.dram.read(first, rtl.data(), rtl.size());
+  sim.reference.read(first, model.data(), model.size());
+  size_t differences = 0;
+  size_t at = 0;
+  for (size_t i = 0; i < rtl.size(); ++i) {
+    if (rtl[i] != model[i] && differences++ == 0) at = i;
+  }
+  if (differences) {
+    throw TestFailure(format("%zu bytes of %s differ from the reference, first at 0x%08x (0x%02x, reference 0x%02x)",
+                             differences, begin.c_str(), first + static_cast<uint32_t>(at), rtl[at], model[at]));
+  }
+}
+
 // A program on the RTL with the reference model beside it. The reference runs
 // in lockstep where the RTL reports its commits, and otherwise runs freely at
 // boot so that end states can be compared.
@@ -87,21 +107,7 @@ class ProgramRun {
 
   void compare(const std::string &begin, const std::string &end) {
     if (!use_reference_) return;
-    const uint32_t first = program.symbol(begin);
-    const uint32_t last = program.symbol(end);
-    std::vector<uint8_t> rtl(last - first);
-    std::vector<uint8_t> model(last - first);
-    sim_.dram.read(first, rtl.data(), rtl.size());
-    sim_.reference.read(first, model.data(), model.size());
-    size_t differences = 0;
-    size_t at = 0;
-    for (size_t i = 0; i < rtl.size(); ++i) {
-      if (rtl[i] != model[i] && differences++ == 0) at = i;
-    }
-    if (differences) {
-      throw TestFailure(format("%zu bytes of %s differ from the reference, first at 0x%08x (0x%02x, reference 0x%02x)",
-                               differences, begin.c_str(), first + static_cast<uint32_t>(at), rtl[at], model[at]));
-    }
+    compare_with_reference(sim_, program, begin, end);
   }
 
   std::string mode() const {
