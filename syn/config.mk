@@ -16,6 +16,8 @@ export SYNTH_ARGS = -noabc
 export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = $(FM_SYN_MEMORY_MAX_BITS)
 export SYNTH_HIERARCHICAL = $(FM_SYN_HIERARCHICAL)
+# A hierarchical run merges the front end's identical per-instance modules
+export SYNTH_CANONICALIZE_TCL = $(if $(filter 1,$(FM_SYN_HIERARCHICAL)),$(FM_SYN_DIR)/merge.tcl)
 
 # Macros
 FM_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64

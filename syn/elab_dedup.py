@@ -89,6 +89,10 @@ def classes(modules, order):
 
     canonical, first_of_class = {}, {}
     for name in postorder:
+        # A black box (a library cell or a macro) is known only by its name
+        if any(line.strip() == "attribute \\blackbox 1" for line in modules[name]):
+            canonical[name] = name
+            continue
         digest = hashlib.sha256(normalized(modules[name], name, canonical).encode()).hexdigest()
         canonical[name] = first_of_class.setdefault(digest, name)
     return canonical
