@@ -24,6 +24,9 @@ syn_unit = $(1) (^|[/.])u_$(1)[/.]
 syn_units_fm_top := $(foreach unit,memtile router debug apb_regs dma core vector tcdm icache ni ebp \
 	periph cluster,$(call syn_unit,$(unit)))
 syn_units_fm_cluster := $(foreach unit,dma core vector tcdm icache ni ebp periph,$(call syn_unit,$(unit)))
+syn_units_fm_vector := lane_nlu u_lane[/.]u_nlu[/.] lane_mul u_lane[/.]u_mul[/.] lane u_lane[/.] \
+	scoreboard u_scoreboard[/.] seq ^u_seq[/.] alu ^u_alu[/.] mul ^u_mul[/.] nlu ^u_nlu[/.] \
+	lsu ^u_lsu[/.] bank_arbiter ^u_bank_arbiter[/.]
 
 # Top parameters as name and value pairs, for example "SMALL 1"
 SYN_PARAMS ?=

@@ -88,9 +88,8 @@ proc fm_report { file stage corners checks } {
       set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 10 \
         -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
       foreach end [lrange $ends 0 9] {
-        set path [get_property $end path]
         puts $out [format "  failing %s %s %9.1f ps  %s -> %s" $corner $check \
-          [get_property $end slack] [get_full_name [get_property $path startpoint]] \
+          [get_property $end slack] [get_full_name [get_property $end startpoint]] \
           [get_full_name [get_property $end endpoint]]]
       }
     }
