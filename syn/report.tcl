@@ -102,7 +102,8 @@ proc fm_report { file stage corners checks } {
 # Cells and worst setup slack per unit, where a unit is every instance whose
 # hierarchical name matches its pattern. Names are taken by the first pattern
 # that matches, so nested units are listed before the units that hold them.
-# Endpoints are the data pins of registers and macros.
+# Endpoints are the data pins of registers and macros. One path comes back
+# per path group, so they are sorted to take the worst.
 proc fm_unit_report { file units } {
   set names {}
   set patterns {}
@@ -139,7 +140,7 @@ proc fm_unit_report { file units } {
       set slack "none"
       if { [llength $pins($name)] > 0 } {
         set ends [find_timing_paths -to $pins($name) -corner $corner -path_delay max \
-          -group_path_count 1 -endpoint_path_count 1]
+          -group_path_count 1 -endpoint_path_count 1 -sort_by_slack]
         if { [llength $ends] > 0 } {
           set slack [format "%.1f" [get_property [lindex $ends 0] slack]]
         }
