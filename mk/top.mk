@@ -85,6 +85,8 @@ top_waves_flags := $(if $(filter 1,$(TOP_WAVES)),--trace-fst)
 top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
 top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor.sv fm_dv_issue_monitor.sv \
 	fm_dv_power_bind.sv)
+# The debug module's port monitor rides with the power monitors, which every build has
+top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv
 
 .PHONY: test-top test-top-large test-top-small top-harness
 

@@ -2,6 +2,7 @@
 #include "fm_debugger.h"
 #include "fm_test_util.h"
 
+#include <algorithm>
 #include <memory>
 
 namespace fmh {
@@ -291,6 +292,61 @@ std::string test_debug_registers(Sim &sim, const Options &options) {
 // cmderr 1. A command and a second DMI access follow each other back to
 // back, and the second one must find the first still busy at least once.
 
+// What the port monitor of the debug module reports, stamped with the harness cycle
+struct DebugRecord {
+  const uint64_t *cycle = nullptr;
+  bool armed = false;
+
+  struct Request {
+    uint64_t cycle;
+    bool write;
+    uint32_t address;
+  };
+  std::vector<Request> requests;
+  std::vector<uint64_t> register_requests;
+  std::vector<uint64_t> register_answers;
+
+  uint64_t now() const { return cycle ? *cycle : 0; }
+
+  void arm(const uint64_t *clock) {
+    cycle = clock;
+    armed = true;
+    requests.clear();
+    register_requests.clear();
+    register_answers.clear();
+  }
+};
+
+DebugRecord &debug_record() {
+  static DebugRecord record;
+  return record;
+}
+
+// Cycles from a command's DMI request to the next DMI request and to the
+// register request and answer that it made
+struct CommandTiming {
+  uint64_t next_request;
+  uint64_t register_request;
+  uint64_t register_answer;
+};
+
+CommandTiming command_timing(const DebugRecord &record) {
+  const auto &requests = record.requests;
+  if (requests.size() < 2 || !requests[0].write || requests[0].address != kDmCommand) {
+    throw TestFailure(format("the monitor saw %zu DMI requests, expected a command write and one more access",
+                             requests.size()));
+  }
+  if (record.register_requests.empty() || record.register_answers.empty()) {
+    throw TestFailure(format("the monitor saw %zu register requests and %zu answers after a command",
+                             record.register_requests.size(), record.register_answers.size()));
+  }
+  const uint64_t command = requests[0].cycle;
+  return {requests[1].cycle - command, record.register_requests[0] - command,
+          record.register_answers[0] - command};
+}
+
+// The command and the access behind it go out back to back, a setup cycle
+// right after the command's last access cycle, which is as close as APB allows.
 std::string test_debug_busy(Sim &sim, const Options &options) {
   start(sim, 1000000);
   Debugger debugger(sim);
@@ -299,17 +355,29 @@ std::string test_debug_busy(Sim &sim, const Options &options) {
   target.run.boot(all_harts());
   target.wait_ready(all_harts());
   const uint32_t spin = target.symbol("debug_spin");
+  DebugRecord &record = debug_record();
   unsigned busy = 0;
   unsigned attempts = 0;
+  uint64_t shortest_gap = UINT64_MAX;
+  uint64_t longest_answer = 0;
+  uint64_t first_request = UINT64_MAX;
 
   for (unsigned h = 0; h < kBuild.harts(); ++h) {
     halt_at(debugger, sim, h, spin);
     for (unsigned variant = 0; variant < 3; ++variant) {
       ++attempts;
+      record.arm(&sim.env.cycle);
       debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 2));
       if (variant == 0) debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 3));
       if (variant == 1) debugger.read(kDmData0);
       if (variant == 2) debugger.write(kDmData0, 0);
+      sim.run(16);
+      record.armed = false;
+      const CommandTiming timing = command_timing(record);
+      shortest_gap = std::min(shortest_gap, timing.next_request);
+      longest_answer = std::max(longest_answer, timing.register_answer);
+      first_request = std::min(first_request, timing.register_request);
+
       const unsigned error = debugger.wait_command();
       if (error != kCmdErrNone && error != kCmdErrBusy) {
         throw TestFailure(format("hart %u: an access behind a command gave cmderr %u", h, error));
@@ -322,11 +390,17 @@ std::string test_debug_busy(Sim &sim, const Options &options) {
     }
     debugger.resume(h);
   }
+
+  const std::string timing =
+      format("the register request leaves %llu cycles and its answer comes %llu cycles after the command's DMI "
+             "request, the next DMI request %llu cycles after it",
+             static_cast<unsigned long long>(first_request), static_cast<unsigned long long>(longest_answer),
+             static_cast<unsigned long long>(shortest_gap));
   if (busy == 0) {
-    throw TestFailure(format("no access found a command busy in %u attempts, so the busy rules were not checked",
-                             attempts));
+    throw TestFailure(format("no access found a command busy in %u attempts, so the busy rules were not checked: %s",
+                             attempts, timing.c_str()));
   }
-  return format("%u of %u accesses found the command busy", busy, attempts);
+  return format("%u of %u accesses found the command busy, %s", busy, attempts, timing.c_str());
 }
 
 // Single step over ALU, vector and trapping instructions
@@ -1007,3 +1081,21 @@ const RegisterTests registered({
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" {
+
+void fm_dv_dmi_request(unsigned write, unsigned address) {
+  fmh::DebugRecord &record = fmh::debug_record();
+  if (record.armed) record.requests.push_back({record.now(), write != 0, address});
+}
+
+void fm_dv_register_request() {
+  fmh::DebugRecord &record = fmh::debug_record();
+  if (record.armed) record.register_requests.push_back(record.now());
+}
+
+void fm_dv_register_done() {
+  fmh::DebugRecord &record = fmh::debug_record();
+  if (record.armed) record.register_answers.push_back(record.now());
+}
+}
