@@ -30,6 +30,12 @@ UNITS = {
     "memtile": (["rtl/memtile"], "test-memtile"),
     "power": (["rtl/cluster/fm_power", "rtl/common/fm_clock_gate"], "test-power"),
     "debug": (["rtl/top/fm_debug"], "test-debug"),
+    "counters": (["rtl/core/fm_core_csr"], "test-counters"),
+}
+
+# Units that take only part of their files: the lines that match
+LINE_FILTERS = {
+    "counters": re.compile(r"cycle|instret|hpm|count|inhibit|event", re.IGNORECASE),
 }
 
 # Fault operators, tried in this order on the drawn line
@@ -71,7 +77,7 @@ def unit_files(unit):
     return files
 
 
-def candidate_lines(path):
+def candidate_lines(path, line_filter=None):
     """Lines of logic outside assertion blocks that an operator applies to."""
     lines = []
     in_checks = False
@@ -85,6 +91,8 @@ def candidate_lines(path):
                 continue
             code = text.split("//")[0].rstrip()
             if not code.strip() or SKIP.match(code):
+                continue
+            if line_filter and not line_filter.search(code):
                 continue
             if any(apply_operator(code, op)[0] for op in OPERATORS):
                 lines.append((number, code))
@@ -139,7 +147,7 @@ def draw(args):
     for unit in args.units:
         control, data = [], []
         for path in unit_files(unit):
-            for number, code in candidate_lines(path):
+            for number, code in candidate_lines(path, LINE_FILTERS.get(unit)):
                 if (path, str(number)) in taken:
                     continue
                 key = f"{path}:{number}"
