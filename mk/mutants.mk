@@ -1,5 +1,5 @@
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache power vector debug
+MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache power vector debug counters
 ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
 MUTANT_IDS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list $(MUTANT_UNITS)))
 endif
