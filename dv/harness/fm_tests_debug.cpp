@@ -289,9 +289,6 @@ std::string test_debug_registers(Sim &sim, const Options &options) {
   return format("%u register checks, cycles=%llu", checked, static_cast<unsigned long long>(sim.env.cycle));
 }
 
-// cmderr 1. A command and a second DMI access follow each other back to
-// back, and the second one must find the first still busy at least once.
-
 // What the port monitor of the debug module reports, stamped with the harness cycle
 struct DebugRecord {
   const uint64_t *cycle = nullptr;
@@ -345,8 +342,10 @@ CommandTiming command_timing(const DebugRecord &record) {
           record.register_answers[0] - command};
 }
 
-// The command and the access behind it go out back to back, a setup cycle
-// right after the command's last access cycle, which is as close as APB allows.
+// cmderr 1. A command and a second DMI access follow each other back to
+// back, and the second one must find the first still busy at least once.
+// Back to back means a setup cycle right after the command's last access
+// cycle, which is as close as APB allows.
 std::string test_debug_busy(Sim &sim, const Options &options) {
   start(sim, 1000000);
   Debugger debugger(sim);
