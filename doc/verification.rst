@@ -1057,7 +1057,10 @@ so a count is neither lost nor doubled across the gated stretch.
    * - ``debug_busy``
      - A command followed back to back by a second command, a ``data0``
        read and a ``data0`` write, on every hart. At least one must find
-       the command busy and set ``cmderr`` 1.
+       the command busy and set ``cmderr`` 1. A monitor bound to the debug
+       module's ports stamps every DMI request, register request and
+       answer, and the test reports how many cycles after the command's
+       DMI request the core answered and the next DMI request arrived.
    * - ``debug_step``
      - One hart per cluster steps through ``debug_step_code``. ``dpc``
        moves by one instruction with cause 4, the stepped ``vse16.v`` is in
@@ -1118,6 +1121,23 @@ so a count is neither lost nor doubled across the gated stretch.
        inhibited must leave ``minstret`` alone.
 
 All of them run on both builds in ``make test-top``.
+
+The counters also have a unit test of their own, ``make test-counters``
+(``dv/tb/csr/tb_core_counters.sv``), because the top-level programs cannot
+reach a wrap or every inhibit and enable bit in reasonable time. It drives
+``fm_core_csr`` alone against a model of the counters: ``mcycle`` and
+``minstret`` (64 bits), the six event counters (32 bits, upper halves zero)
+with random event inputs, ``mcountinhibit`` and ``mcounteren`` with their
+implemented bits, wraps of every counter, writes near a wrap, resets, and
+every user-mode counter read after an MRET to user mode, which must trap
+exactly when its ``mcounteren`` bit is clear. Each of three seeds runs
+20,000 random cycles. The mutant table's unit ``counters`` draws only the
+lines of ``fm_core_csr.sv`` that name a counter, ``mcountinhibit``,
+``mcounteren`` or an event, and ``test-counters`` must kill its rows.
+``make test-counters`` took 31 s of wall time with its compile, and the
+four ``counters`` mutants took 125 s on two jobs with an empty compiler
+cache. Two of them were caught by the unit's own assertions on the carry
+flags before the model's checks ran.
 
 Formal proofs
 -------------
