@@ -1,5 +1,5 @@
 # Event counters, mcountinhibit, mcounteren and user-mode counter reads of the core CSR unit
-COUNTERS_BUILD := $(BUILD)/timing/counters
+COUNTERS_BUILD := $(BUILD)/counters
 COUNTERS_SEEDS := 1 2 3
 COUNTERS_RTL := rtl/pkg/fm_pkg.sv rtl/core/fm_core_pkg.sv rtl/core/fm_core_csr.sv
 COUNTERS_TB := dv/tb/csr/tb_core_counters.sv
