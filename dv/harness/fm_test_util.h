@@ -16,6 +16,43 @@ constexpr uint32_t kErrorWindow = 0x1000;
 
 inline uint32_t cluster_harts(unsigned cluster) { return ((1u << kBuild.cores) - 1) << (cluster * kBuild.cores); }
 
+// Random AXI timing, the cycle budget and a reset
+inline void start(Sim &sim, uint64_t budget) {
+  sim.dram.settings.randomize(sim.env.random);
+  sim.budget = budget;
+  sim.reset();
+}
+
+inline std::vector<uint8_t> random_bytes(Random &random, size_t length) {
+  std::vector<uint8_t> bytes(length);
+  for (uint8_t &byte : bytes) byte = static_cast<uint8_t>(random.word());
+  return bytes;
+}
+
+inline void expect_exit_zero(uint32_t code) {
+  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+}
+
+// Waits for the cluster's answer to QREQn, Q_STOPPED or Q_DENIED
+inline QState qchannel_answer(Sim &sim, unsigned cluster, uint64_t limit) {
+  sim.wait([&] { return sim.qchannel.state(cluster) != QState::kRequest; }, limit, "a Q-channel answer");
+  return sim.qchannel.state(cluster);
+}
+
+// Lowers QREQn and waits for the answer
+inline QState qchannel_request(Sim &sim, unsigned cluster, uint64_t limit = 20000) {
+  sim.qchannel.request(cluster);
+  return qchannel_answer(sim, cluster, limit);
+}
+
+// Raises QREQn after an accept or a deny and waits for Q_RUN
+inline void qchannel_release(Sim &sim, unsigned cluster) {
+  const bool stopped = sim.qchannel.state(cluster) == QState::kStopped;
+  sim.qchannel.release(cluster);
+  sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000,
+           stopped ? "QACCEPTn to rise after QREQn" : "QDENY to fall after QREQn");
+}
+
 class Program {
  public:
   explicit Program(const std::string &path) : path_(path) {
@@ -77,6 +114,14 @@ class ProgramRun {
     sim_.reference.write(address, data, length);
   }
 
+  // Random bytes from symbol begin to begin_end, which are returned
+  std::vector<uint8_t> preload_random(const std::string &begin) {
+    const uint32_t address = program.symbol(begin);
+    const std::vector<uint8_t> bytes = random_bytes(sim_.env.random, program.symbol(begin + "_end") - address);
+    preload(address, bytes.data(), bytes.size());
+    return bytes;
+  }
+
   void boot(uint32_t fetch_mask, uint32_t irq_mask = 0) {
     for (unsigned c = 0; c < kBuild.clusters; ++c) {
       if (irq_mask >> c & 1) sim_.apb_write(apb_irq_mask(c), 1);
@@ -105,6 +150,8 @@ class ProgramRun {
     return code;
   }
 
+  void finish_passed(uint64_t limit) { expect_exit_zero(finish(limit)); }
+
   void compare(const std::string &begin, const std::string &end) {
     if (!use_reference_) return;
     compare_with_reference(sim_, program, begin, end);
@@ -127,6 +174,73 @@ class ProgramRun {
   uint32_t reference_exit_ = 0;
 };
 
+// A program across clusters that raises host interrupts, which a derived
+// class answers in step(). With the commit trace the reference follows in
+// lockstep and sees the same register writes. Without it, the derived class
+// runs the reference on its own at boot and answers it there.
+class HostedRun {
+ public:
+  // Resets that the reference does not model need allow_lockstep false
+  HostedRun(Sim &sim, const std::string &path, bool allow_lockstep = true)
+      : run(sim, path, allow_lockstep && Reference::trace_available()),
+        sim_(sim),
+        lockstep_(allow_lockstep && Reference::trace_available()) {}
+  virtual ~HostedRun() = default;
+
+  // One cycle, with the host's answer first where one is due
+  virtual void step() = 0;
+
+  // Plays the host until the mailbox is written. Returns the exit code.
+  virtual uint32_t finish(uint64_t limit) {
+    wait([this] { return sim_.dram.mailbox_written(); }, limit, "the test mailbox write");
+    return exit_code();
+  }
+
+  // Plays the host until done() holds
+  template <typename Done>
+  void wait(Done done, uint64_t limit, const std::string &what) {
+    const uint64_t start = sim_.env.cycle;
+    while (!done()) {
+      if (sim_.env.cycle - start >= limit) {
+        throw TestFailure(format("%s did not happen within %llu cycles (%s)", what.c_str(),
+                                 static_cast<unsigned long long>(limit), host_state().c_str()));
+      }
+      step();
+    }
+  }
+
+  void finish_passed(uint64_t limit) { expect_exit_zero(finish(limit)); }
+
+  void compare(const std::string &begin, const std::string &end) {
+    compare_with_reference(sim_, run.program, begin, end);
+  }
+
+  std::string mode() const {
+    if (lockstep_) {
+      return format("lockstep (%llu commits, %llu store bytes)",
+                    static_cast<unsigned long long>(sim_.reference.commits_checked()),
+                    static_cast<unsigned long long>(sim_.reference.stores_checked()));
+    }
+    return "end state";
+  }
+
+  ProgramRun run;
+
+ protected:
+  // What the host has done so far, for the time-out message
+  virtual std::string host_state() const = 0;
+
+  uint32_t exit_code() {
+    const uint32_t code = run.finish(1);
+    if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
+    return code;
+  }
+
+  Sim &sim_;
+  bool lockstep_;
+  uint32_t model_exit_ = 0;
+};
+
 inline std::string program_path(const Options &options, const std::string &name) {
   return options.sw_dir + "/" + name + ".elf";
 }
@@ -134,13 +248,10 @@ inline std::string program_path(const Options &options, const std::string &name)
 // A program that checks itself and leaves a region to compare with the reference
 inline std::string run_compared(Sim &sim, const Options &options, const std::string &name, uint32_t fetch_mask,
                          const std::string &begin, const std::string &end, uint64_t limit) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = limit + 100000;
-  sim.reset();
+  start(sim, limit + 100000);
   ProgramRun run(sim, program_path(options, name));
   run.boot(fetch_mask);
-  const uint32_t code = run.finish(limit);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(limit);
   run.compare(begin, end);
   return format("cycles=%llu compare=%s", static_cast<unsigned long long>(sim.env.cycle), run.mode().c_str());
 }

@@ -71,9 +71,7 @@ std::string test_apb_registers(Sim &sim, const Options &) {
 }
 
 std::string test_random(Sim &sim, const Options &options, unsigned seed, bool errors) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   const std::string name = format("%s_%u", errors ? "random_errors" : "random", seed);
   ProgramRun run(sim, options.random_dir + "/" + name + ".elf");
   if (errors) {
@@ -85,8 +83,7 @@ std::string test_random(Sim &sim, const Options &options, unsigned seed, bool er
     }
   }
   run.boot(cluster_harts(0));
-  const uint32_t code = run.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code 0x%x", code));
+  run.finish_passed(2500000);
   run.compare("rnd_signature", "rnd_signature_end");
 
   // Trap logs, for the cover counts
@@ -120,9 +117,7 @@ std::string test_block_reset(Sim &sim, const Options &options) {
   // End state only. The reference cannot follow a block reset in the middle
   // of the program, so it runs the whole program once, as the rerun does.
   ProgramRun run(sim, program_path(options, "top/traffic"), true, false);
-  std::vector<uint8_t> input(run.program.symbol("traffic_input_end") - run.program.symbol("traffic_input"));
-  for (uint8_t &byte : input) byte = static_cast<uint8_t>(sim.env.random.word());
-  run.preload(run.program.symbol("traffic_input"), input.data(), input.size());
+  run.preload_random("traffic_input");
   run.boot(cluster_harts(0));
 
   sim.wait([&] { return sim.dram.reads_outstanding() + sim.dram.writes_outstanding() >= 4; }, 400000,

@@ -72,12 +72,6 @@ class Target {
   Sim &sim_;
 };
 
-void start(Sim &sim, uint64_t budget) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = budget;
-  sim.reset();
-}
-
 uint32_t expected_gpr(unsigned hart, unsigned index) {
   return index == 0 ? 0 : (kRegisterBase | hart << 8) + index;
 }
@@ -553,8 +547,7 @@ std::string test_debug_barrier_halt(Sim &sim, const Options &options) {
   expect_equal(sim.dram.read32(released + 4 * h), 0, "the release mark after resume, before the release");
 
   sim.apb_write(apb_doorbell(0), 1);
-  const uint32_t code = target.run.finish(200000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  target.run.finish_passed(200000);
   sim.wait(
       [&] {
         for (unsigned k = 1; k < kBuild.cores; ++k) {
@@ -612,8 +605,7 @@ std::string test_debug_vector_halt(Sim &sim, const Options &options) {
   }
   if (inside == 0) throw TestFailure("no halt landed inside the vector loop");
 
-  const uint32_t code = target.run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  target.run.finish_passed(400000);
   target.run.compare("debug_vector_done", "debug_ready");
   return format("%u halts inside the vector loop, compare=%s, cycles=%llu", inside, target.run.mode().c_str(),
                 static_cast<unsigned long long>(sim.env.cycle));
@@ -696,11 +688,8 @@ std::string test_debug_ndmreset(Sim &sim, const Options &options) {
 // Requests Q-channel stops until the cluster's cores are asleep
 void stop_cluster(Sim &sim, unsigned cluster) {
   for (unsigned attempt = 0; attempt < 20; ++attempt) {
-    sim.qchannel.request(cluster);
-    sim.wait([&] { return sim.qchannel.state(cluster) != QState::kRequest; }, 20000, "a Q-channel answer");
-    if (sim.qchannel.state(cluster) == QState::kStopped) return;
-    sim.qchannel.release(cluster);
-    sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000, "QDENY to fall");
+    if (qchannel_request(sim, cluster) == QState::kStopped) return;
+    qchannel_release(sim, cluster);
     sim.run(1000);
   }
   throw TestFailure(format("cluster %u denied every stop request", cluster));
@@ -747,8 +736,7 @@ std::string test_debug_stopped_cluster(Sim &sim, const Options &options) {
   }
 
   // The request takes effect when the cluster restarts
-  sim.qchannel.release(cluster);
-  sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000, "QACCEPTn to rise");
+  qchannel_release(sim, cluster);
   debugger.wait_status(kAllHalted, "no halt when the cluster restarted");
   expect_equal(debugger.read_register(kCsrDpc), entry, "dpc of the hart halted at restart");
   debugger.clear_halt(h);
@@ -769,19 +757,15 @@ std::string test_debug_qchannel_halted(Sim &sim, const Options &options) {
 
   debugger.halt(0);
   const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(0);
-  sim.wait([&] { return sim.qchannel.state(0) != QState::kRequest; }, 20000, "a Q-channel answer");
-  if (sim.qchannel.state(0) != QState::kDenied) {
+  if (qchannel_request(sim, 0) != QState::kDenied) {
     throw TestFailure(format("a request at cycle %llu with hart 0 halted was accepted at cycle %llu",
                              static_cast<unsigned long long>(requested), static_cast<unsigned long long>(sim.env.cycle)));
   }
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall");
+  qchannel_release(sim, 0);
 
   debugger.resume(0);
   stop_cluster(sim, 0);
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise");
+  qchannel_release(sim, 0);
   return format("denied while halted, stopped after resume, cycles=%llu",
                 static_cast<unsigned long long>(sim.env.cycle));
 }
@@ -825,8 +809,7 @@ std::unique_ptr<ProgramRun> run_counters(Sim &sim, const Options &options) {
   // number of times a spin loop polls one depends on timing.
   std::unique_ptr<ProgramRun> run(new ProgramRun(sim, program_path(options, "top/counters"), true, false));
   run->boot(cluster_harts(0));
-  const uint32_t code = run->finish(600000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run->finish_passed(600000);
   return run;
 }
 

@@ -278,21 +278,24 @@ uint64_t release_to_issue(Sim &sim, std::string &detail) {
   return worst;
 }
 
-std::string test_gating_barrier(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
+// The gating program with every core of cluster 0 asleep at its barrier
+ProgramRun asleep_at_barrier(Sim &sim, const Options &options, BarrierRun &state) {
   power_record().cycle = &sim.env.cycle;
-  sim.reset();
+  start(sim, 1500000);
   ProgramRun run(sim, program_path(options, "top/gating"), false);
-  BarrierRun state;
   start_barrier(sim, run, state);
   check_cores_asleep(sim, state);
+  return run;
+}
+
+std::string test_gating_barrier(Sim &sim, const Options &options) {
+  BarrierRun state;
+  ProgramRun run = asleep_at_barrier(sim, options, state);
 
   const GatedFigure figure = measure_gated(sim, state, kWindowCycles);
   std::string detail;
   release_to_issue(sim, detail);
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
 
   const std::string result = format("gated=%.2f%% lowest=%.2f%% of %llu flop bits over %llu cycles", 100.0 * figure.mean,
                                     100.0 * figure.lowest, static_cast<unsigned long long>(figure.total_bits),
@@ -306,19 +309,12 @@ std::string test_gating_barrier(Sim &sim, const Options &options) {
 }
 
 std::string test_barrier_release(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  power_record().cycle = &sim.env.cycle;
-  sim.reset();
-  ProgramRun run(sim, program_path(options, "top/gating"), false);
   BarrierRun state;
-  start_barrier(sim, run, state);
-  check_cores_asleep(sim, state);
+  ProgramRun run = asleep_at_barrier(sim, options, state);
 
   std::string detail;
   const uint64_t worst = release_to_issue(sim, detail);
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   const std::string result = format("release to first issue %llu cycles (%s)", static_cast<unsigned long long>(worst),
                                     detail.c_str());
   if (worst > kReleaseTarget) {

@@ -59,9 +59,7 @@ double softmax_error(const std::vector<int16_t> &row, const uint16_t *output, un
 }
 
 std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 600000;
-  sim.reset();
+  start(sim, 600000);
   ProgramRun run(sim, program_path(options, "top/softmax"));
   std::vector<std::vector<int16_t>> rows;
   for (unsigned r = 0; r < kSoftmaxRows; ++r) {
@@ -71,8 +69,7 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
   sim.irq.allowed = 1;
   run.boot(1, 1);
 
-  const uint32_t code = run.finish(500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(500000);
   run.compare("softmax_output", "softmax_output_end");
 
   // The line comes up with HOST_IRQ and goes down once the host clears it
@@ -124,9 +121,7 @@ int8_t requantize(int32_t accumulator, int32_t scale, uint32_t shift) {
 }
 
 std::string test_gemm(Sim &sim, const Options &options, bool target) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
+  start(sim, 1500000);
   ProgramRun run(sim, program_path(options, "top/gemm"));
 
   // A row-major, B packed four k to a word so that a row of words is unit stride
@@ -147,8 +142,7 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   run.preload(run.program.symbol("gemm_params"), params, sizeof(params));
   run.boot(cluster_harts(0));
 
-  const uint32_t code = run.finish(1200000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(1200000);
 
   // MACs per cycle per core, over the compute loop of the slowest core and over the whole kernel
   uint32_t cycles[4 * 4];

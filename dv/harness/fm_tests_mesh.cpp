@@ -18,17 +18,11 @@ uint32_t rotate_left(uint32_t value, unsigned bits) { return value << bits | val
 
 // A program that synchronizes its clusters through the host: core 0 of each
 // cluster raises its host interrupt and waits for a doorbell, and we ring
-// every doorbell once every cluster has raised its line. With the commit
-// trace the reference follows in lockstep and sees the same doorbells.
-// Without it, the reference runs on its own before the RTL starts, and we
-// play the host for it whenever all of its harts wait.
-class MeshRun {
+// every doorbell once every cluster has raised its line. Without the trace
+// we play the host for the reference whenever all of its harts wait.
+class MeshRun : public HostedRun {
  public:
-  // Resets that the reference does not model need allow_lockstep false
-  MeshRun(Sim &sim, const std::string &path, bool allow_lockstep = true)
-      : run(sim, path, allow_lockstep && Reference::trace_available()),
-        sim_(sim),
-        lockstep_(allow_lockstep && Reference::trace_available()) {}
+  using HostedRun::HostedRun;
 
   void boot(uint32_t fetch_mask = all_harts()) {
     configure(fetch_mask);
@@ -56,7 +50,7 @@ class MeshRun {
   }
 
   // One cycle, with a host barrier first where every cluster has raised its line
-  void step() {
+  void step() override {
     bool raised = true;
     for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim_.irq.level(c);
     if (raised) {
@@ -67,41 +61,10 @@ class MeshRun {
     sim_.step();
   }
 
-  // Plays the host until the mailbox is written. Returns the exit code.
-  uint32_t finish(uint64_t limit) {
-    const uint64_t start = sim_.env.cycle;
-    while (!sim_.dram.mailbox_written()) {
-      if (sim_.env.cycle - start >= limit) {
-        throw TestFailure(format("the test mailbox write did not happen within %llu cycles (%u host barriers done)",
-                                 static_cast<unsigned long long>(limit), host_barriers));
-      }
-      step();
-    }
-    const uint32_t code = run.finish(1);
-    if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
-    return code;
-  }
-
-  void compare(const std::string &begin, const std::string &end) {
-    compare_with_reference(sim_, run.program, begin, end);
-  }
-
-  std::string mode() const {
-    if (lockstep_) {
-      return format("lockstep (%llu commits, %llu store bytes)",
-                    static_cast<unsigned long long>(sim_.reference.commits_checked()),
-                    static_cast<unsigned long long>(sim_.reference.stores_checked()));
-    }
-    return "end state";
-  }
-
-  ProgramRun run;
   unsigned host_barriers = 0;
 
- private:
-  Sim &sim_;
-  bool lockstep_;
-  uint32_t model_exit_ = 0;
+ protected:
+  std::string host_state() const override { return format("%u host barriers done", host_barriers); }
 };
 
 // Compares a DRAM region word by word with the expected words
@@ -113,12 +76,6 @@ void expect_words(Sim &sim, uint32_t address, const std::vector<uint32_t> &expec
                                address + 4 * static_cast<uint32_t>(i), got, expected[i]));
     }
   }
-}
-
-std::vector<uint8_t> random_bytes(Random &random, size_t length) {
-  std::vector<uint8_t> bytes(length);
-  for (uint8_t &byte : bytes) byte = static_cast<uint8_t>(random.word());
-  return bytes;
 }
 
 // Scalar traffic
@@ -143,17 +100,11 @@ uint32_t slot_value(unsigned hart, unsigned target, unsigned index) {
 void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data);
 
 std::string test_mesh_traffic(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   MeshRun mesh(sim, program_path(options, "top/mesh_traffic"));
-  const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("mesh_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("mesh_input");
   mesh.boot();
-  const uint32_t code = mesh.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(2500000);
   const uint64_t cycles = sim.env.cycle;
   check_traffic(sim, mesh, data);
   return format("cycles=%llu host_barriers=%u axi: %s compare=%s", static_cast<unsigned long long>(cycles),
@@ -234,21 +185,12 @@ void check_traffic(Sim &sim, MeshRun &mesh, const std::vector<uint8_t> &data) {
 constexpr uint64_t kReadStall = 5000;
 
 std::string test_mesh_read_stall(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   MeshRun mesh(sim, program_path(options, "top/mesh_traffic"));
-  const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("mesh_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("mesh_input");
   mesh.boot();
 
-  uint64_t waited = 0;
-  while (mesh.host_barriers == 0) {
-    if (++waited > 1000000) throw TestFailure("no host barrier within 1,000,000 cycles");
-    mesh.step();
-  }
+  mesh.wait([&] { return mesh.host_barriers != 0; }, 1000000, "the first host barrier");
   const uint64_t stalled = sim.env.cycle;
   const uint64_t accepted = sim.dram.reads_accepted();
   const double ar_stall = sim.dram.settings.ar_stall;
@@ -257,8 +199,7 @@ std::string test_mesh_read_stall(Sim &sim, const Options &options) {
   sim.dram.settings.ar_stall = ar_stall;
   if (sim.dram.reads_accepted() != accepted) throw TestFailure("an AXI read was accepted with ARREADY held low");
 
-  const uint32_t code = mesh.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(2500000);
   const uint64_t cycles = sim.env.cycle;
   check_traffic(sim, mesh, data);
   return format("ARREADY low for %llu cycles from cycle %llu, cycles=%llu axi: %s compare=%s",
@@ -280,13 +221,10 @@ uint32_t fetch_routine(uint32_t value) {
 }
 
 std::string test_mesh_fetch(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 2000000;
-  sim.reset();
+  start(sim, 2000000);
   MeshRun mesh(sim, program_path(options, "top/mesh_fetch"));
   mesh.boot();
-  const uint32_t code = mesh.finish(1500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(1500000);
   const uint64_t cycles = sim.env.cycle;
   mesh.compare("fetch_results", "fetch_results_end");
   std::vector<uint32_t> expected(16, 0);
@@ -307,19 +245,14 @@ constexpr uint32_t kDmaPlaneBytes = 2048;
 constexpr uint32_t kDmaAbortBytes = 4096;
 
 std::string test_dma_queue(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
   sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
   sim.dram.add_error_range(kDecErrBase, kErrorWindow, kAxiDecErr);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   ProgramRun run(sim, program_path(options, "top/dma_queue"), false);
-  const uint32_t source = run.program.symbol("dma_source");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, run.program.symbol("dma_source_end") - source);
-  run.preload(source, data.data(), data.size());
+  const std::vector<uint8_t> data = run.preload_random("dma_source");
   run.boot(all_harts());
 
-  const uint32_t code = run.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(2500000);
 
   const uint32_t status = run.program.symbol("dma_status");
   for (unsigned c = 0; c < kBuild.clusters; ++c) {
@@ -374,10 +307,8 @@ constexpr uint32_t kBeforeError = 64;
 constexpr uint32_t kLoadAccessFault = 5;
 
 std::string test_mesh_vector(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
   sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   if (!sim.reference.add_error_range(kSlvErrBase, kErrorWindow)) {
     throw TestFailure("the reference model has no bus-error ranges (fm_model_add_error_range)");
   }
@@ -409,8 +340,7 @@ std::string test_mesh_vector(Sim &sim, const Options &options) {
   mesh.run.preload(kVectorError - 4 * kBeforeError, before.data(), 4 * before.size());
 
   mesh.boot();
-  const uint32_t code = mesh.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(2500000);
   const uint64_t cycles = sim.env.cycle;
   mesh.compare("vec_result", "vec_result_end");
 
@@ -444,20 +374,15 @@ constexpr unsigned kIncrements = 32;
 constexpr uint32_t kDmaWordValue = 0x40000000u;
 
 std::string test_mesh_bank(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
 
   // The race on the contended word has no single reference outcome, so the
   // reference runs on its own and we check the race against serial orders
   MeshRun mesh(sim, program_path(options, "top/mesh_bank"), false);
   const Program &program = mesh.run.program;
-  const uint32_t source = program.symbol("bank_source");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("bank_source_end") - source);
-  mesh.run.preload(source, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("bank_source");
   mesh.boot();
-  const uint32_t code = mesh.finish(2500000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(2500000);
   const uint64_t cycles = sim.env.cycle;
   mesh.compare("bank_result", "bank_result_end");
 
@@ -657,14 +582,10 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
 
 // ndmreset with DMA bursts in flight on every cluster, then the whole program again
 std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 4000000;
-  sim.reset();
+  start(sim, 4000000);
   MeshRun mesh(sim, program_path(options, "top/mesh_traffic"), false);
   const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("mesh_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("mesh_input");
   sim.apb_write(kDmControl, kDmActive);
   mesh.boot();
 
@@ -675,17 +596,7 @@ std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
     return count;
   };
   const uint32_t boot = program.image.entry;
-  uint64_t waited = 0;
-  while (dma_reads() == 0) {
-    if (++waited > 1000000) throw TestFailure("no DMA burst within 1,000,000 cycles");
-    bool raised = true;
-    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
-    if (raised) {
-      mesh.clear_interrupts();
-      for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_doorbell(c), 1);
-    }
-    sim.step();
-  }
+  mesh.wait([&] { return dma_reads() != 0; }, 1000000, "a DMA burst");
   sim.run(sim.env.random.range(0, 60));
   const unsigned reads = sim.dram.reads_outstanding();
   const unsigned writes = sim.dram.writes_outstanding();
@@ -707,8 +618,7 @@ std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
       20000, "the first fetch after ndmreset");
   for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, 0xD0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
 
-  const uint32_t code = mesh.finish(3000000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(3000000);
   check_traffic(sim, mesh, data);
   return format("ndmreset at cycle %llu with %u reads and %u writes outstanding, cycles=%llu axi: %s",
                 static_cast<unsigned long long>(asserted), reads, writes,
@@ -723,24 +633,13 @@ std::string test_reset_block_traffic(Sim &sim, const Options &options) {
   sim.reset();
   MeshRun mesh(sim, program_path(options, "top/mesh_traffic"), false);
   const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("mesh_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("mesh_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("mesh_input");
   mesh.boot();
 
   // Past the first host barrier, with AXI traffic in flight
-  uint64_t waited = 0;
-  while (mesh.host_barriers == 0 || sim.dram.reads_outstanding() + sim.dram.writes_outstanding() < 4) {
-    if (++waited > 1000000) throw TestFailure("no traffic past the first host barrier within 1,000,000 cycles");
-    bool raised = true;
-    for (unsigned c = 0; c < kBuild.clusters; ++c) raised = raised && sim.irq.level(c);
-    if (raised) {
-      mesh.clear_interrupts();
-      for (unsigned c = 0; c < kBuild.clusters; ++c) sim.apb_write(apb_doorbell(c), 1);
-      ++mesh.host_barriers;
-    }
-    sim.step();
-  }
+  mesh.wait(
+      [&] { return mesh.host_barriers != 0 && sim.dram.reads_outstanding() + sim.dram.writes_outstanding() >= 4; },
+      1000000, "traffic past the first host barrier");
   const unsigned in_flight = sim.dram.reads_outstanding() + sim.dram.writes_outstanding();
   const uint64_t asserted = sim.env.cycle;
   sim.assert_reset();
@@ -768,8 +667,7 @@ std::string test_reset_block_traffic(Sim &sim, const Options &options) {
       20000, "the first fetch after the block reset");
   for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, 0xB0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
 
-  const uint32_t code = mesh.finish(3000000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(3000000);
   check_traffic(sim, mesh, data);
   return format("block reset at cycle %llu with %u AXI transactions in flight, cycles=%llu axi: %s",
                 static_cast<unsigned long long>(asserted), in_flight, static_cast<unsigned long long>(sim.env.cycle),
@@ -779,9 +677,7 @@ std::string test_reset_block_traffic(Sim &sim, const Options &options) {
 // The last cluster stopped by its Q-channel while the others load from it
 
 std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 2000000;
-  sim.reset();
+  start(sim, 2000000);
   ProgramRun run(sim, program_path(options, "top/mesh_stop"), false);
   const Program &program = run.program;
   const unsigned target = kBuild.clusters - 1;
@@ -800,12 +696,10 @@ std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
   sim.run(500);
 
   const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(target);
-  sim.wait([&] { return sim.qchannel.state(target) != QState::kRequest; }, 20000,
-           "a Q-channel answer with remote loads arriving");
-  if (sim.qchannel.state(target) != QState::kStopped) {
+  const QState answer = qchannel_request(sim, target);
+  if (answer != QState::kStopped) {
     throw TestFailure(format("cluster %u answered %s with its cores asleep and remote loads arriving", target,
-                             qstate_name(sim.qchannel.state(target))));
+                             qstate_name(answer)));
   }
   const uint64_t accepted = sim.env.cycle - requested;
   const uint64_t faults_before = total(1);
@@ -813,16 +707,14 @@ std::string test_reset_qchannel_traffic(Sim &sim, const Options &options) {
   const uint64_t faults_stopped = total(1) - faults_before;
   if (faults_stopped == 0) throw TestFailure("no remote load faulted while the target cluster was stopped");
 
-  sim.qchannel.release(target);
-  sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  qchannel_release(sim, target);
   sim.wait([&] { return sim.dram.read32(program.symbol("stop_target_checked")) != 0; }, 400000,
            "the target cluster's check of its region after the restart");
   const uint64_t loads_after = total(0);
   sim.wait([&] { return total(0) >= loads_after + 16 * loaders; }, 100000, "remote loads after the restart");
   sim.dram.write32(program.symbol("stop_release"), 1);
 
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   if (total(2) != 0) throw TestFailure(format("%llu remote loads returned a wrong value", 
                                               static_cast<unsigned long long>(total(2))));
   const uint32_t boots = sim.dram.read32(program.symbol("stop_boots"));
@@ -969,9 +861,7 @@ constexpr uint32_t kOrderFlagOffset = 0x0400;
 uint32_t order_value(unsigned pair, unsigned round) { return pair << 24 | round << 8 | 0x5A; }
 
 std::string test_mesh_order(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
+  start(sim, 1500000);
   MeshRun mesh(sim, program_path(options, "top/mesh_order"));
   const Program &program = mesh.run.program;
   const unsigned pairs = kBuild.clusters;
@@ -1001,8 +891,7 @@ std::string test_mesh_order(Sim &sim, const Options &options) {
   mesh.run.preload(racing, initial.data(), 4 * initial.size());
 
   mesh.boot();
-  const uint32_t code = mesh.finish(1400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(1400000);
   const uint64_t cycles = sim.env.cycle;
 
   // In lockstep the reference took the racing values from the RTL. Running
@@ -1115,24 +1004,16 @@ constexpr uint32_t kDrainDmaBytes = 2048;
 uint32_t drain_fold(uint32_t sum, uint32_t word) { return rotate_left(sum, 3) + word; }
 
 std::string run_mesh_drain(Sim &sim, const Options &options, bool loads) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
+  start(sim, 1500000);
   MeshRun mesh(sim, program_path(options, "top/mesh_drain"));
   const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("drain_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("drain_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("drain_input");
   const uint32_t mode = loads ? 1 : 0;
   mesh.run.preload(program.symbol("drain_mode"), &mode, 4);
   mesh.boot();
   const unsigned first_waiting = loads ? 1 : 0;
 
-  uint64_t waited = 0;
-  while (mesh.host_barriers < 4) {
-    if (++waited > 1000000) throw TestFailure("the fourth host barrier did not come within 1,000,000 cycles");
-    mesh.step();
-  }
+  mesh.wait([&] { return mesh.host_barriers >= 4; }, 1000000, "the fourth host barrier");
 
   // Closed until every cluster that does not wait on DRAM is back at the barrier
   const uint64_t closed = sim.env.cycle;
@@ -1169,8 +1050,7 @@ std::string run_mesh_drain(Sim &sim, const Options &options, bool loads) {
   }
   sim.dram.cover["drain_reads_done_with_ar_closed"] += 1;
 
-  const uint32_t code = mesh.finish(1000000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(1000000);
   const uint64_t cycles = sim.env.cycle;
   mesh.compare("drain_result", "drain_result_end");
 
@@ -1292,17 +1172,12 @@ unsigned check_dma_chains(Sim &sim, const Program &program, const std::vector<ui
 }
 
 std::string test_mesh_dma(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
+  start(sim, 1500000);
   MeshRun mesh(sim, program_path(options, "top/mesh_dma"));
   const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("dma_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("dma_input");
   mesh.boot();
-  const uint32_t code = mesh.finish(1400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(1400000);
   const uint64_t cycles = sim.env.cycle;
   mesh.compare("dma_result", "dma_result_end");
   const unsigned checked = check_dma_chains(sim, program, data);
@@ -1313,14 +1188,10 @@ std::string test_mesh_dma(Sim &sim, const Options &options) {
 // ndmreset once the chains write to DRAM, with 2D and 3D bursts through L2 in
 // flight on every cluster, then the whole program again
 std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1500000;
-  sim.reset();
+  start(sim, 1500000);
   MeshRun mesh(sim, program_path(options, "top/mesh_dma"), false);
   const Program &program = mesh.run.program;
-  const uint32_t input = program.symbol("dma_input");
-  const std::vector<uint8_t> data = random_bytes(sim.env.random, program.symbol("dma_input_end") - input);
-  mesh.run.preload(input, data.data(), data.size());
+  const std::vector<uint8_t> data = mesh.run.preload_random("dma_input");
   sim.apb_write(kDmControl, kDmActive);
   mesh.boot();
 
@@ -1333,11 +1204,7 @@ std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
     }
     return count;
   };
-  uint64_t waited = 0;
-  while (output_writes() == 0) {
-    if (++waited > 1000000) throw TestFailure("no DMA write to the output within 1,000,000 cycles");
-    mesh.step();
-  }
+  mesh.wait([&] { return output_writes() != 0; }, 1000000, "a DMA write to the output");
   sim.run(sim.env.random.range(0, 60));
   const unsigned reads = sim.dram.reads_outstanding();
   const unsigned writes = sim.dram.writes_outstanding();
@@ -1362,8 +1229,7 @@ std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
     probe_cluster(sim, c, 0xE0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
   }
 
-  const uint32_t code = mesh.finish(1400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  mesh.finish_passed(1400000);
   mesh.compare("dma_result", "dma_result_end");
   const unsigned checked = check_dma_chains(sim, program, data);
   return format("ndmreset at cycle %llu after %u output bursts, with %u reads and %u writes outstanding, cycles=%llu "

@@ -49,23 +49,15 @@ void wait_for_sleep(Sim &sim, const PowerProgram &symbols) {
   sim.run(500);
 }
 
-QState answer(Sim &sim, unsigned cluster, uint64_t limit) {
-  sim.wait([&] { return sim.qchannel.state(cluster) != QState::kRequest; }, limit, "a Q-channel answer");
-  return sim.qchannel.state(cluster);
-}
-
 std::string test_qchannel_stop(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/qchannel"), false);
   const PowerProgram symbols = power_symbols(run);
   run.boot(cluster_harts(0));
   wait_for_sleep(sim, symbols);
 
   const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
+  if (qchannel_request(sim, 0) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
   const uint64_t accepted = sim.env.cycle - requested;
   if ((sim.apb_read(kApbQState) & 3) != 2) throw TestFailure("QSTATE does not show cluster 0 stopped");
 
@@ -80,8 +72,7 @@ std::string test_qchannel_stop(Sim &sim, const Options &options) {
   // stop would miss
   sim.dram.write32(symbols.reboot_code, kAddiA0 | kRebootCode << 20);
 
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  qchannel_release(sim, 0);
   if ((sim.apb_read(kApbQState) & 3) != 0) throw TestFailure("QSTATE does not show cluster 0 running");
 
   const uint32_t code = run.finish(400000);
@@ -95,10 +86,8 @@ std::string test_qchannel_stop(Sim &sim, const Options &options) {
 }
 
 std::string test_qchannel_deny_event(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
   sim.dram.hold_writes = true;
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/qchannel"), false);
   const PowerProgram symbols = power_symbols(run);
   run.boot(cluster_harts(0));
@@ -111,21 +100,29 @@ std::string test_qchannel_deny_event(Sim &sim, const Options &options) {
                              qstate_name(sim.qchannel.state(0))));
   }
   sim.apb_write(apb_doorbell(0), 1);
-  if (answer(sim, 0, 5000) != QState::kDenied) throw TestFailure("a doorbell during the drain did not deny the request");
+  if (qchannel_answer(sim, 0, 5000) != QState::kDenied) {
+    throw TestFailure("a doorbell during the drain did not deny the request");
+  }
   if ((sim.apb_read(kApbQState) & 3) != 3) throw TestFailure("QSTATE does not show cluster 0 denied");
 
   sim.dram.hold_writes = false;
   sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+  qchannel_release(sim, 0);
 
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   const uint32_t boots = sim.dram.read32(symbols.boots);
   const uint32_t woken = sim.dram.read32(symbols.woken);
   if (boots != 1) throw TestFailure(format("cluster 0 booted %u times after a denied request", boots));
   if (!(woken & 1)) throw TestFailure(format("core 0 saw doorbell bits 0x%x, expected bit 0", woken));
   return "denied by the doorbell, core 0 woke afterwards";
+}
+
+// Error responses in the error window, with every write response held until
+// the test lets them go
+void hold_failing_stores(Sim &sim) {
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
+  sim.dram.hold_writes = true;
+  sim.dram.hold_okay_writes = true;
 }
 
 // Requests a stop of cluster 0 while its failing stores are held, releases
@@ -137,20 +134,15 @@ void deny_on_failed_store(Sim &sim, const char *pending, const char *missed) {
     throw TestFailure(format("answered %s with %s", qstate_name(sim.qchannel.state(0)), pending));
   }
   sim.dram.hold_writes = false;
-  if (answer(sim, 0, 5000) != QState::kDenied) throw TestFailure(missed);
+  if (qchannel_answer(sim, 0, 5000) != QState::kDenied) throw TestFailure(missed);
   sim.dram.hold_okay_writes = false;
   sim.wait([&] { return sim.dram.idle(); }, 20000, "the held write responses");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+  qchannel_release(sim, 0);
 }
 
 std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
-  sim.dram.hold_writes = true;
-  sim.dram.hold_okay_writes = true;
-  sim.budget = 1000000;
-  sim.reset();
+  hold_failing_stores(sim);
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/qchannel"), false);
   const PowerProgram symbols = power_symbols(run);
   sim.dram.write32(symbols.mode, 1);
@@ -166,16 +158,13 @@ std::string test_qchannel_deny_error(Sim &sim, const Options &options) {
   if (cause != kPostedStoreIrq) throw TestFailure(format("core 0 took mcause 0x%08x, expected 0x%08x", cause,
                                                          kPostedStoreIrq));
   sim.apb_write(apb_doorbell(0), 1);
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   if (sim.dram.read32(symbols.boots) != 1) throw TestFailure("cluster 0 rebooted after a denied request");
   return "denied by the failed store's interrupt, which core 0 then took";
 }
 
 std::string test_qchannel_power_request(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/qchannel"), false);
   const PowerProgram symbols = power_symbols(run);
   run.boot(cluster_harts(0));
@@ -184,20 +173,15 @@ std::string test_qchannel_power_request(Sim &sim, const Options &options) {
   sim.apb_write(kApbPowerReq, 1);
   sim.wait([&] { return sim.qchannel.active(0); }, 16, "QACTIVE after POWER_REQ");
   const uint64_t requested = sim.env.cycle;
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 64) != QState::kDenied) throw TestFailure("a request with POWER_REQ set was accepted");
+  if (qchannel_request(sim, 0, 64) != QState::kDenied) throw TestFailure("a request with POWER_REQ set was accepted");
   const uint64_t denied = sim.env.cycle - requested;
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+  qchannel_release(sim, 0);
 
   sim.apb_write(kApbPowerReq, 0);
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request after POWER_REQ cleared was denied");
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  if (qchannel_request(sim, 0) != QState::kStopped) throw TestFailure("a request after POWER_REQ cleared was denied");
+  qchannel_release(sim, 0);
 
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   const uint32_t boots = sim.dram.read32(symbols.boots);
   if (boots != 2) throw TestFailure(format("cluster 0 booted %u times, expected 2", boots));
   return format("denied %llu cycles after QREQn with POWER_REQ set, then stopped and rebooted",
@@ -221,9 +205,7 @@ uint32_t tile_hash(const std::vector<uint32_t> &pattern, uint32_t key) {
 }
 
 std::string test_power_barrier(Sim &sim, const Options &options, bool activity) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/power_barrier"), false);
   const Program &program = run.program;
   const uint32_t key = sim.env.random.word() | 1;
@@ -252,8 +234,7 @@ std::string test_power_barrier(Sim &sim, const Options &options, bool activity) 
   sim.wait([&] { return count(released) == cores; }, 20000, "every core to leave the barrier");
   const uint64_t release = sim.env.cycle - rung;
 
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   const uint32_t doorbell = sim.dram.read32(program.symbol("power_doorbell"));
   if (doorbell != kBarrierDoorbell) {
     throw TestFailure(format("core %u read DOORBELL 0x%02x, the host wrote 0x%02x", last, doorbell, kBarrierDoorbell));
@@ -348,15 +329,9 @@ class WakeProgram {
 constexpr uint64_t kErrorLead = 1000;
 
 std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
-  sim.dram.settings.randomize(sim.env.random);
   const bool error = mode == WakeMode::kBusError;
-  if (error) {
-    sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
-    sim.dram.hold_writes = true;
-    sim.dram.hold_okay_writes = true;
-  }
-  sim.budget = 1000000;
-  sim.reset();
+  if (error) hold_failing_stores(sim);
+  start(sim, 1000000);
   WakeProgram program(sim, options, mode);
   program.run.boot(cluster_harts(0));
   program.wait_for_sleep();
@@ -379,8 +354,7 @@ std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
   sim.wait([&] { return program.count("wfi_woken") == kBuild.cores; }, 20000, "every core to leave WFI");
   const uint64_t wake = sim.env.cycle - woken_at;
 
-  const uint32_t code = program.run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  program.run.finish_passed(400000);
 
   const uint32_t wfi_after = program.run.program.symbol("wfi_after");
   for (unsigned k = 0; k < kBuild.cores; ++k) {
@@ -413,12 +387,8 @@ std::string test_wfi(Sim &sim, const Options &options, WakeMode mode) {
 // A failed DRAM store of a core in WFI, answered during the drain
 
 std::string test_power_store_error(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
-  sim.dram.hold_writes = true;
-  sim.dram.hold_okay_writes = true;
-  sim.budget = 1000000;
-  sim.reset();
+  hold_failing_stores(sim);
+  start(sim, 1000000);
   WakeProgram program(sim, options, WakeMode::kMaskedError);
   program.run.boot(cluster_harts(0));
   program.wait_for_sleep();
@@ -428,8 +398,7 @@ std::string test_power_store_error(Sim &sim, const Options &options) {
 
   // WFI may or may not end on a disabled interrupt, so the doorbell makes sure
   sim.apb_write(apb_doorbell(0), kWakeDoorbell);
-  const uint32_t code = program.run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  program.run.finish_passed(400000);
   for (unsigned k = 0; k < kBuild.cores; ++k) {
     const WakeRecord seen = program.record(k);
     if (seen.cause != 0) throw TestFailure(format("core %u took mcause 0x%08x with mie clear", k, seen.cause));
@@ -446,23 +415,19 @@ std::string test_power_store_error(Sim &sim, const Options &options) {
 // Host fetch enable in the first cycle after a Q-channel exit
 
 std::string test_qchannel_fetch_enable(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/qchannel"), false);
   const PowerProgram symbols = power_symbols(run);
   run.boot(cluster_harts(0));
   wait_for_sleep(sim, symbols);
 
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
+  if (qchannel_request(sim, 0) != QState::kStopped) throw TestFailure("a request with every core asleep was denied");
 
   // The harts stay in reset through the exit, so nothing may fetch until FETCH_EN is set again
   sim.apb_write(kApbFetchEn, 0);
   sim.dram.write32(symbols.reboot_code, kAddiA0 | kRebootCode << 20);
-  sim.qchannel.release(0);
   const uint64_t released = sim.env.cycle;
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  qchannel_release(sim, 0);
   const uint64_t exited = sim.env.cycle;
   sim.apb.start(true, kApbFetchEn, cluster_harts(0));
   sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the FETCH_EN write after the exit");
@@ -510,9 +475,7 @@ constexpr uint32_t kRemoteBase = kTcdmBase + 0x100;
 constexpr uint32_t kDmaError = 2;
 
 std::string test_power_remote(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 1000000;
-  sim.reset();
+  start(sim, 1000000);
   ProgramRun run(sim, program_path(options, "top/power_remote"), false);
   const Program &program = run.program;
   const uint32_t phase = program.symbol("remote_phase");
@@ -528,8 +491,9 @@ std::string test_power_remote(Sim &sim, const Options &options) {
 
   sim.wait([&] { return all_asleep(1) && sim.dram.read32(phase) == 1; }, 400000, "both clusters to settle");
   sim.run(500);
-  sim.qchannel.request(0);
-  if (answer(sim, 0, 20000) != QState::kStopped) throw TestFailure("cluster 0 denied a request with every core asleep");
+  if (qchannel_request(sim, 0) != QState::kStopped) {
+    throw TestFailure("cluster 0 denied a request with every core asleep");
+  }
 
   bool active = false;
   sim.apb_write(apb_doorbell(1), 1);
@@ -542,12 +506,10 @@ std::string test_power_remote(Sim &sim, const Options &options) {
   if (sim.qchannel.state(0) != QState::kStopped) throw TestFailure("cluster 0 left Q_STOPPED under remote accesses");
   sim.dram.cover["remote_access_qactive"] += active;
 
-  sim.qchannel.release(0);
-  sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QACCEPTn to rise after QREQn");
+  qchannel_release(sim, 0);
   sim.wait([&] { return sim.dram.read32(boots) == 2 && all_asleep(2); }, 100000, "cluster 0 to boot again");
   sim.apb_write(apb_doorbell(1), 1);
-  const uint32_t code = run.finish(100000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(100000);
 
   uint32_t results[9];
   sim.dram.read(program.symbol("remote_results"), results, sizeof(results));
@@ -578,9 +540,7 @@ constexpr unsigned kVectorOffsetLast = 120;
 constexpr unsigned kVectorOffsetStep = 10;
 
 std::string test_qchannel_vector(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   ProgramRun run(sim, program_path(options, "top/power_vector"), false);
   const Program &program = run.program;
   const uint32_t waits = program.symbol("vector_waits");
@@ -616,12 +576,10 @@ std::string test_qchannel_vector(Sim &sim, const Options &options) {
     sim.apb_write(apb_doorbell(0), kCommandRun);
     sim.run(offset);
     const uint64_t requested = sim.env.cycle;
-    sim.qchannel.request(0);
-    const QState state = answer(sim, 0, 20000);
+    const QState state = qchannel_request(sim, 0);
     const uint64_t latency = sim.env.cycle - requested;
     const bool accepted = state == QState::kStopped;
-    sim.qchannel.release(0);
-    sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "the Q-channel to return to Q_RUN");
+    qchannel_release(sim, 0);
     ++sim.dram.cover[format("vector_q_offset_%03u_%s", offset, accepted ? "accept" : "deny")];
     offsets += format(" %u%c%llu", offset, accepted ? 'A' : 'D', static_cast<unsigned long long>(latency));
     if (accepted) {
@@ -657,8 +615,7 @@ std::string test_qchannel_vector(Sim &sim, const Options &options) {
   }
 
   sim.apb_write(apb_doorbell(0), kCommandExit);
-  const uint32_t code = run.finish(200000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(200000);
   return format("%u runs, %u accepted, every store kept, offset/answer/latency:%s", runs, accepts,
                 offsets.c_str());
 }
@@ -686,9 +643,7 @@ struct SyncRecord {
 };
 
 std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 3000000;
-  sim.reset();
+  start(sim, 3000000);
   ProgramRun run(sim, program_path(options, "top/power_barrier_dma"), false);
   const Program &program = run.program;
   const uint32_t waits = program.symbol("sync_waits");
@@ -708,14 +663,12 @@ std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
     sim.apb_write(apb_doorbell(0), kSyncGo | delay);
     if (request >= 0) {
       sim.run(static_cast<uint64_t>(request));
-      sim.qchannel.request(0);
-      if (answer(sim, 0, 2000) != QState::kDenied) {
+      if (qchannel_request(sim, 0, 2000) != QState::kDenied) {
         throw TestFailure(format("delay %u: a request %d cycles after the doorbell was accepted with a core awake",
                                  delay, request));
       }
       ++denies;
-      sim.qchannel.release(0);
-      sim.wait([&] { return sim.qchannel.state(0) == QState::kRun; }, 2000, "QDENY to fall after QREQn");
+      qchannel_release(sim, 0);
     }
 
     const uint32_t slot = records + runs * kSyncRecordBytes;
@@ -807,8 +760,7 @@ std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
 
   sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
   sim.apb_write(apb_doorbell(0), kSyncExit);
-  const uint32_t code = run.finish(200000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(200000);
   for (unsigned k = 0; k + 1 < kBuild.cores; ++k) {
     const uint32_t released = sim.dram.read32(program.symbol("sync_released") + 4 * k);
     if (released != runs) throw TestFailure(format("core %u was released %u times in %u runs", k, released, runs));

@@ -12,9 +12,7 @@ constexpr uint64_t kIdleCycles = 64;
 // The host selects the entry only once cluster 0 has left reset and its
 // harts sit idle, so the address must be taken at the FETCH_EN write
 std::string test_boot_address(Sim &sim, const Options &options) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = 300000;
-  sim.reset();
+  start(sim, 300000);
   ProgramRun run(sim, program_path(options, "top/boot_address"), Reference::trace_available());
   const uint32_t entry = run.program.symbol("boot_entry");
 
@@ -60,8 +58,7 @@ std::string test_serial_store(Sim &sim, const Options &options) {
   sim.reset();
   ProgramRun run(sim, program_path(options, "top/serial_store"));
   run.boot(1);
-  const uint32_t code = run.finish(400000);
-  if (code != 0) throw TestFailure(format("the program ended with code %u", code));
+  run.finish_passed(400000);
   run.compare("serial_result", "serial_result_end");
   return format("cycles=%llu stores=%llu compare=%s", static_cast<unsigned long long>(sim.env.cycle),
                 static_cast<unsigned long long>(sim.reference.stores_checked()), run.mode().c_str());

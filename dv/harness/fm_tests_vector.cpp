@@ -12,12 +12,10 @@ unsigned last_cluster() { return kBuild.clusters - 1; }
 // Every core of cluster 0 and of the last cluster runs the program. When the
 // cores of the last cluster are done, its core 0 raises the host interrupt,
 // and we answer with a doorbell to cluster 0, whose core 0 then ends the
-// test. In lockstep the reference sees the same register writes. Without the
-// trace it runs first, and we answer its interrupt the same way.
-class VectorRun {
+// test.
+class VectorRun : public HostedRun {
  public:
-  VectorRun(Sim &sim, const std::string &path)
-      : run(sim, path, Reference::trace_available()), sim_(sim), lockstep_(Reference::trace_available()) {}
+  using HostedRun::HostedRun;
 
   void boot() {
     sim_.irq.allowed = 1u << last_cluster();
@@ -33,45 +31,27 @@ class VectorRun {
     if (!sim_.reference.run(kModelSteps, model_exit_, reason)) throw TestFailure("reference: " + reason);
   }
 
-  uint32_t finish(uint64_t limit) {
-    const uint64_t start = sim_.env.cycle;
-    while (!sim_.dram.mailbox_written()) {
-      if (sim_.env.cycle - start >= limit) {
-        throw TestFailure(format("the test mailbox write did not happen within %llu cycles (host interrupt %s)",
-                                 static_cast<unsigned long long>(limit), answered_ ? "answered" : "not raised"));
-      }
-      if (!answered_ && sim_.irq.level(last_cluster())) {
-        sim_.apb_write(apb_irq_status(last_cluster()), 1);
-        sim_.apb_write(apb_doorbell(0), 1);
-        answered_ = true;
-      }
-      sim_.step();
+  void step() override {
+    if (!answered_ && sim_.irq.level(last_cluster())) {
+      sim_.apb_write(apb_irq_status(last_cluster()), 1);
+      sim_.apb_write(apb_doorbell(0), 1);
+      answered_ = true;
     }
+    sim_.step();
+  }
+
+  uint32_t finish(uint64_t limit) override {
+    wait([this] { return sim_.dram.mailbox_written(); }, limit, "the test mailbox write");
     if (!answered_) throw TestFailure("the test ended before the last cluster raised its host interrupt");
-    const uint32_t code = run.finish(1);
-    if (!lockstep_ && code != model_exit_) throw TestFailure(format("exit code %u, reference %u", code, model_exit_));
-    return code;
+    return exit_code();
   }
 
-  void compare(const std::string &begin, const std::string &end) {
-    compare_with_reference(sim_, run.program, begin, end);
+ protected:
+  std::string host_state() const override {
+    return answered_ ? "host interrupt answered" : "host interrupt not raised";
   }
-
-  std::string mode() const {
-    if (lockstep_) {
-      return format("lockstep (%llu commits, %llu store bytes)",
-                    static_cast<unsigned long long>(sim_.reference.commits_checked()),
-                    static_cast<unsigned long long>(sim_.reference.stores_checked()));
-    }
-    return "end state";
-  }
-
-  ProgramRun run;
 
  private:
-  Sim &sim_;
-  bool lockstep_;
-  uint32_t model_exit_ = 0;
   bool answered_ = false;
 };
 
@@ -84,9 +64,7 @@ constexpr uint32_t kMemory = 2;
 
 std::string run_vector_program(Sim &sim, const Options &options, const std::string &name, uint32_t sections,
                                uint64_t limit) {
-  sim.dram.settings.randomize(sim.env.random);
-  sim.budget = limit + 100000;
-  sim.reset();
+  start(sim, limit + 100000);
   VectorRun vector(sim, program_path(options, name));
   uint32_t bank_row = 0;
   if (vector.run.program.image.symbol("vec_bank_row", bank_row)) {
@@ -95,8 +73,7 @@ std::string run_vector_program(Sim &sim, const Options &options, const std::stri
   }
   if (sections) vector.run.preload(vector.run.program.symbol("vec_sections"), &sections, sizeof(sections));
   vector.boot();
-  const uint32_t code = vector.finish(limit);
-  if (code != 0) throw TestFailure(format("the program ended with code 0x%x", code));
+  vector.finish_passed(limit);
   vector.compare("vec_signature", "vec_signature_end");
 
   // DMA status reads that found a copy still pending while core 0 waited for it
