@@ -1,5 +1,6 @@
 # A posted DRAM store, a vector tile store and FENCE before a barrier arrival
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ TILE_WORDS, 64
   .equ TILE_BASE, FM_TCDM_BASE + 0x2000
@@ -52,19 +53,13 @@ round:
   li a1, TILE_BASE
   vse32.v v8, (a1)
   fence
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   j next
 
   # Core 1 reads the tile as soon as the barrier releases, from the word
   # that the vector store writes last, then the DRAM word
 check:
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   slli a1, s4, 2
   li t0, TILE_BASE - 4
   add a1, a1, t0
@@ -84,10 +79,7 @@ check:
 
   # core 0 overwrites the tile only after core 1 has checked it
 next:
-  li t0, FM_EBP_BAR_ARRIVE(1)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(1)
-  call wait_event
+  barrier_wait 1
   addi s2, s2, 1
   li t0, ROUNDS
   bltu s2, t0, round
@@ -105,24 +97,11 @@ report:
   la t0, fence_result
   sw s3, 0(t0)
   fence
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
   .data
   .align 6

@@ -1,18 +1,11 @@
 # Every core of cluster 0 asleep at a barrier, released by the last core on a doorbell
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  # 64 bits of VLEN per core: four cores with VLEN 256, two with VLEN 128
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
   addi s3, s2, -1
 
   # core 0 sets up the barrier before it lets the others go
@@ -96,9 +89,7 @@ released:
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
   .data
   .align 6

@@ -1,5 +1,6 @@
 # 64x64x64 INT8 GEMM on every core of cluster 0, from shared memory
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ DIM, 64
   # A rows are padded to 17 words so that the eight rows of a block fall on
@@ -247,10 +248,7 @@ k_last:
 
   fence
   record_cycles 2
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   li t0, FM_EBP_CORE_ID
   lw t1, 0(t0)
   bnez t1, park
@@ -268,19 +266,9 @@ k_last:
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 # Pushes a3 rows of a2 bytes from a0 to a1, with row strides a4 and a5,
 # and leaves the descriptor ID in a7. Uses t0 and t1.

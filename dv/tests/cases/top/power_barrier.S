@@ -1,5 +1,6 @@
 # Every core of cluster 0 sleeps at a barrier that the last core joins on a doorbell
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ TILE_WORDS, 64
   .equ TILE_BASE, FM_TCDM_BASE + 0x2000
@@ -10,14 +11,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
   addi s3, s2, -1
 
   # tile key, own tile and neighbour's tile
@@ -35,22 +29,7 @@ main:
   slli s7, s1, 2
 
   # core 0 sets up both barriers before the others start
-  bnez s1, 1f
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_MASK(1)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
-  j 2f
-1:
-  li a0, FM_EVT_SOFTWARE
-  call wait_event
-2:
+  barrier_setup 2
 
   la a0, tile_pattern
   mv a1, s4
@@ -73,10 +52,7 @@ main:
   add t0, t0, s7
   li t1, 1
   sw t1, 0(t0)
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   j released
 
 last_core:
@@ -105,10 +81,7 @@ last_core:
   bltu t2, t1, 4b
   call read_activity
 
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
 
 released:
   la t0, power_released
@@ -133,27 +106,14 @@ released:
   sw t0, 0(t1)
 
   fence
-  li t0, FM_EBP_BAR_ARRIVE(1)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(1)
-  call wait_event
+  barrier_wait 1
   bnez s1, park
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 # Copies every ACTIVITY counter to a2 and advances a2. Uses t0 to t2.
 read_activity:

@@ -1,5 +1,6 @@
 # The last core of cluster 0 arrives at a barrier a set delay after it starts a DMA
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ BLOCK_WORDS, 64
   .equ SOURCE_BASE, FM_TCDM_BASE + 0x3000
@@ -10,40 +11,17 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
   addi s3, s2, -1
   slli s7, s1, 2
 
-  bnez s1, 1f
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
-  j 2f
-1:
-  li a0, FM_EVT_SOFTWARE
-  call wait_event
-2:
+  barrier_setup
   beq s1, s3, last_core
 
   # the other cores sleep at the barrier and count their releases
   li s9, 0
 3:
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   addi s9, s9, 1
   la t0, sync_released
   add t0, t0, s7
@@ -201,19 +179,9 @@ finish:
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
   .data
   .align 6

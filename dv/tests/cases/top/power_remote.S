@@ -1,5 +1,6 @@
 # Cluster 1 reaches into cluster 0 while the host has it stopped
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ REMOTE_BASE, FM_TCDM_BASE + 0x100
   .equ LOCAL_BASE, FM_TCDM_BASE + FM_TCDM_STRIDE + 0x100
@@ -31,9 +32,7 @@ main:
   sw t1, 0(t0)
   li a0, FM_EVT_DOORBELL
   call wait_event
-park:
-  wfi
-  j park
+  park_routine
 
 prober:
   bnez s1, park
@@ -115,15 +114,7 @@ report_phase:
   sw a0, 0(t0)
   ret
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 clear_doorbell:
   li t0, FM_EBP_DOORBELL

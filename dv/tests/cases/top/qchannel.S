@@ -1,5 +1,6 @@
 # Sleeping cores of cluster 0 for the Q-channel tests
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ MARK_WORDS, 2
   .equ MARK_VALUE, 0x600D0000
@@ -8,14 +9,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
 
   # core 0 counts boots, which survive the cluster reset in DRAM
   bnez s1, 1f
@@ -87,9 +81,7 @@ power_trap:
   csrc mip, t5
   mret
 
-park:
-  wfi
-  j park
+  park_routine
 
   .data
   .align 6

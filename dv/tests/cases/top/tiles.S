@@ -1,5 +1,6 @@
 # Tile exchange between the cores of cluster 0 across a barrier
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ TILE_BYTES, 1024
   .equ TAIL_BYTES, 64
@@ -9,15 +10,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  # 64 bits of VLEN per core: four cores with VLEN 256, two with VLEN 128
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
 
   # own tile and key, neighbour's tile and key
   li s3, TILE_BYTES
@@ -35,23 +28,7 @@ main:
   addi s7, s7, 7
 
   # core 0 sets up both barriers before it lets the others go
-  bnez s1, follower
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_MASK(1)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
-  j write_tile
-follower:
-  li a0, FM_EVT_SOFTWARE
-  call wait_event
-
-write_tile:
+  barrier_setup 2
   la a0, tile_pattern
   mv a1, s4
   li t4, TILE_BYTES / 4
@@ -74,10 +51,7 @@ write_tile:
   addi a1, s4, TILE_BYTES - TAIL_BYTES
   vse8.v v4, (a1)
   fence
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
 
   # neighbour's words and tail bytes, scalar
   li s9, 0
@@ -129,10 +103,7 @@ write_tile:
   add t0, t0, t1
   sw s9, 0(t0)
   fence
-  li t0, FM_EBP_BAR_ARRIVE(1)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(1)
-  call wait_event
+  barrier_wait 1
   bnez s1, park
 
   # core 0 copies every tile out and adds up the errors
@@ -151,19 +122,9 @@ write_tile:
   bnez t4, 7b
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 #include "top_dma.inc"
 

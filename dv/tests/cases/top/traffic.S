@@ -1,5 +1,6 @@
 # DMA and scalar traffic on every core of cluster 0, over inputs the harness writes
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ BLOCK_BYTES, 1024
   .equ BLOCKS, 8
@@ -9,30 +10,9 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
 
-  bnez s1, follower
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
-  j blocks
-follower:
-  li a0, FM_EVT_SOFTWARE
-  call wait_event
-
-blocks:
+  barrier_setup
   li s3, CORE_BYTES
   mul s3, s3, s1
   la s4, traffic_input
@@ -83,26 +63,14 @@ blocks:
   bnez s8, 1b
 
   fence
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   bnez s1, park
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 #include "top_dma.inc"
 

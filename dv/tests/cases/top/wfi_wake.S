@@ -1,5 +1,6 @@
 # Cores of cluster 0 in WFI, woken by a doorbell or by an interrupt
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ MODE_DOORBELL, 0
   .equ MODE_INTERRUPT, 1
@@ -12,33 +13,13 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
   slli s7, s1, 2
   la t0, wfi_mode
   lw s3, 0(t0)
 
   # core 0 sets up the closing barrier before the others start
-  bnez s1, 1f
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
-  j 2f
-1:
-  li a0, FM_EVT_SOFTWARE
-  call wait_event
-2:
+  barrier_setup
 
   la t0, wfi_trap
   csrw mtvec, t0
@@ -107,10 +88,7 @@ wfi_after:
   sw t1, 0(t0)
 
   fence
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li a0, FM_EVT_BARRIER(0)
-  call wait_event
+  barrier_wait 0
   bnez s1, park
   li t0, FM_EBP_DOORBELL
   lw t1, 0(t0)
@@ -118,19 +96,9 @@ wfi_after:
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 # Records mcause and mepc, then silences the source. Uses t4 to t6.
   .align 2
