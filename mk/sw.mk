@@ -36,3 +36,6 @@ $(SW_BUILD)/%.elf: $(SW_CASES_DIR)/%.S $(SW_DEPS)
 $(SW_BUILD)/%.elf: $(SW_CASES_DIR)/%.c $(SW_DEPS)
 	@mkdir -p $(dir $@)
 	$(SW_CC) $(SW_CFLAGS) -T $(SW_DIR)/fm_dram.ld $(SW_RUNTIME) $< -o $@
+
+# The top-level programs also depend on the macros and routines they include
+$(filter $(SW_BUILD)/top/%,$(SW_ELFS)): $(wildcard $(SW_CASES_DIR)/top/*.inc)

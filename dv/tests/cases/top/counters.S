@@ -1,5 +1,6 @@
 # Per-core counters read from software: cores 0 and 1 of cluster 0
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ DELAY_ITERATIONS, 3000
   .equ SLEEP_REQUESTS, 3
@@ -39,9 +40,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
+  cluster0_only
   li t0, FM_EBP_CORE_ID
   lw t1, 0(t0)
   beqz t1, core0

@@ -1,6 +1,7 @@
 # DMA on every cluster at once: 1D, 2D and 3D transfers, a full queue, error
 # responses and an abort with bursts in flight
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ BUFFER_A, 0x0000
   .equ BUFFER_B, 0x4000
@@ -215,19 +216,7 @@ dma_drain:
   ret
 
 dma_clear_dimensions:
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_single_row
   ret
 
 # Pushes with a0 source, a1 destination and a2 length, keeping the staged

@@ -10,9 +10,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
+  cluster0_only
   li t0, FM_EBP_CORE_ID
   lw s1, 0(t0)
   li t0, 2

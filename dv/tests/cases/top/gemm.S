@@ -27,9 +27,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
+  cluster0_only
   li t0, FM_EBP_CORE_ID
   lw s1, 0(t0)
   la t0, gemm_params

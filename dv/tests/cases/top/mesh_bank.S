@@ -1,6 +1,7 @@
 # Every lane of cluster 0, its DMA and the network interface on bank 0 at
 # once, with AMOs and LR/SC racing a DMA write on one word
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .option arch, +a
 
@@ -187,19 +188,7 @@ dma_refused:
   fm_fail 2
 
 dma_setup:
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_single_row
   li t0, FM_DMA_LENGTH
   li t1, 4
   sw t1, 0(t0)

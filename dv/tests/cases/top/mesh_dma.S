@@ -1,6 +1,7 @@
 # DMA on every core of every cluster at once: shared memory to L2 and L2 to
 # DRAM in 2D and 3D, and the next cluster's shared memory to L2
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ HART_INPUT, 1024
   .equ TCDM_OFFSET, 0x4000

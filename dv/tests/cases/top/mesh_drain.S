@@ -4,6 +4,7 @@
 # that its network interface serves the reads with its own word requests
 # stuck.
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ TABLE_OFFSET, 0x0800
   .equ TABLE_WORDS, 64
@@ -140,19 +141,7 @@ dma_start:
   li t0, FM_DMA_LENGTH
   li t1, DMA_BYTES
   sw t1, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_single_row
   li a2, DMA_PUSHES
   li t0, FM_DMA_PUSH
 1:

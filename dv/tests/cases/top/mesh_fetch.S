@@ -1,6 +1,7 @@
 # Instruction fetch from every cluster at once, from one routine in DRAM and
 # a copy of it in L2
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ L2_CODE, FM_L2_BASE + 0x8000
   .equ CALLS, 4

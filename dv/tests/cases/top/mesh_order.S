@@ -2,6 +2,7 @@
 # the reader's shared memory. Core 0 of cluster c writes the words of pair c,
 # core 1 of cluster c + 1 reads them.
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .option arch, +a
 

@@ -1,6 +1,7 @@
 # The last cluster sleeps and is stopped by the host while every other
 # cluster keeps loading from its shared memory
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ REGION_OFFSET, 0x3000
   .equ REGION_WORDS, 64

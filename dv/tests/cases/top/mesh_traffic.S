@@ -1,5 +1,6 @@
 # Scalar traffic from every core of every cluster into every shared memory, L2 and DRAM
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .option arch, +a
 

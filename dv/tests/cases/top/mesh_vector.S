@@ -1,6 +1,7 @@
 # Remote vector loads and stores from every core of every cluster, each chained
 # into a consumer, a gather over all clusters and L2, and a restart from vstart
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ UNIT_OFFSET, 0x1000
   .equ INDEXED_OFFSET, 0x2000

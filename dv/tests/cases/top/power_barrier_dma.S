@@ -50,19 +50,7 @@ last_core:
   li t0, FM_DMA_LENGTH
   li t1, BLOCK_WORDS * 4
   sw t1, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_single_row
   la s4, sync_records
   li s9, 0
 

@@ -134,19 +134,7 @@ dma_start:
   sw a1, 0(t0)
   li t0, FM_DMA_LENGTH
   sw a2, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_single_row
   li t0, FM_EBP_EVT_MASK
   li t1, FM_EVT_DMA
   sw t1, 0(t0)

@@ -1,5 +1,6 @@
 # Core 0 of cluster 0 queues an LMUL 8 vexp with a chained store and goes to sleep at once
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ INPUT_BASE, FM_TCDM_BASE + 0x1000
   .equ OUTPUT_BASE, FM_TCDM_BASE + 0x2000
@@ -10,9 +11,7 @@
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
+  cluster0_only
   li t0, FM_EBP_CORE_ID
   lw t1, 0(t0)
   bnez t1, park

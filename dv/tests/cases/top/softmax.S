@@ -1,5 +1,6 @@
 # Softmax of two 256-element Q7.8 rows, end to end on cluster 0
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ ROWS, 2
   .equ ROW_BYTES, 512
