@@ -143,12 +143,7 @@ main:
   mv a0, s5
   mv a1, s7
   li a2, ABORT_BYTES
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   li t0, FM_DMA_PUSH
   lw s9, 0(t0)
   lw t1, 0(t0)
@@ -222,12 +217,7 @@ dma_clear_dimensions:
 # Pushes with a0 source, a1 destination and a2 length, keeping the staged
 # strides and counts, and waits. Returns the status in a0.
 dma_push_wait:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   li t1, FM_EVT_DMA
   li t0, FM_EBP_EVT_STATUS
   sw t1, 0(t0)

@@ -271,12 +271,7 @@ k_last:
 # Pushes a3 rows of a2 bytes from a0 to a1, with row strides a4 and a5,
 # and leaves the descriptor ID in a7. Uses t0 and t1.
 dma_push:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   li t0, FM_DMA_COUNT1
   sw a3, 0(t0)
   li t0, FM_DMA_SRC_STRIDE1

@@ -145,12 +145,7 @@ main:
 # push theirs at the same time, so a DMA event alone does not mean that ours
 # is done. Fails unless it completes with done. Uses t0 to t2.
 dma_run:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   li t0, FM_DMA_COUNT1
   sw a3, 0(t0)
   li t0, FM_DMA_SRC_STRIDE1

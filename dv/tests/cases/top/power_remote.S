@@ -128,12 +128,7 @@ clear_doorbell:
 # One row of a2 bytes from a0 to a1. Returns the descriptor's final status in a0.
 # Uses t0 to t3.
 dma_start:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   dma_single_row
   li t0, FM_EBP_EVT_MASK
   li t1, FM_EVT_DMA
