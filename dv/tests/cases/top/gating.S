@@ -2,6 +2,17 @@
 #include "fm_test.h"
 #include "top_macros.inc"
 
+# Arrival at barrier 0 with its event as the only wake-up, then the wait
+.macro arrive_and_sleep
+  li t1, FM_EVT_BARRIER(0)
+  li t0, FM_EBP_EVT_MASK
+  sw t1, 0(t0)
+  li t0, FM_EBP_BAR_ARRIVE(0)
+  sw zero, 0(t0)
+  li t0, FM_EBP_EVT_WAIT
+  lw t2, 0(t0)
+.endm
+
   .text
   .globl main
 main:
@@ -10,14 +21,7 @@ main:
 
   # core 0 sets up the barrier before it lets the others go
   bnez s1, follower
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
+  barrier_open
   j ready
 follower:
   li t1, FM_EVT_SOFTWARE
@@ -39,13 +43,7 @@ ready:
   fence
   beq s1, s3, last
 
-  li t1, FM_EVT_BARRIER(0)
-  li t0, FM_EBP_EVT_MASK
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t2, 0(t0)
+  arrive_and_sleep
   j released
 
   # the last core sleeps on the doorbell, then arrives
@@ -61,13 +59,7 @@ last:
   li t1, FM_EVT_DOORBELL
   li t0, FM_EBP_EVT_STATUS
   sw t1, 0(t0)
-  li t1, FM_EVT_BARRIER(0)
-  li t0, FM_EBP_EVT_MASK
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t2, 0(t0)
+  arrive_and_sleep
 
 released:
   la t0, gating_woken

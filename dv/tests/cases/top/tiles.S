@@ -32,16 +32,7 @@ main:
   la a0, tile_pattern
   mv a1, s4
   li t4, TILE_BYTES / 4
-1:
-  vsetvli t0, t4, e32, m8, ta, ma
-  vle32.v v8, (a0)
-  vadd.vx v8, v8, s6
-  vse32.v v8, (a1)
-  sub t4, t4, t0
-  slli t0, t0, 2
-  add a0, a0, t0
-  add a1, a1, t0
-  bnez t4, 1b
+  tile_write
 
   # the tail is rewritten with byte stores, still queued when we fence
   li t0, TAIL_BYTES
