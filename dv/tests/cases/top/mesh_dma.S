@@ -14,15 +14,7 @@
 main:
   call mesh_identity
 
-  # a doorbell from before a cluster reset survives it
-  bnez s1, 1f
-  li t0, FM_EBP_DOORBELL
-  li t1, 0xff
-  sw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  li t1, FM_EVT_DOORBELL
-  sw t1, 0(t0)
-1:
+  clear_doorbell_after_reset
   call mesh_barrier_setup
 
   # s5 our input, s6 our block in shared memory, s7 our L2 block, s8 our output

@@ -28,15 +28,7 @@ main:
   add t0, t0, t1
   sw zero, 0(t0)
 
-  # a doorbell from before a cluster reset survives it
-  bnez s1, 1f
-  li t0, FM_EBP_DOORBELL
-  li t1, 0xff
-  sw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  li t1, FM_EVT_DOORBELL
-  sw t1, 0(t0)
-1:
+  clear_doorbell_after_reset
   call mesh_barrier_setup
 
   # counters of our own cluster start from known values
