@@ -139,6 +139,17 @@ AxiResp AxiDram::response_for(uint32_t address, uint64_t end) const {
   return kAxiOkay;
 }
 
+AxiDram::Burst AxiDram::new_burst(const Address &request) {
+  Burst burst;
+  burst.id = request.id;
+  burst.address = request.addr;
+  burst.beats = std::min<unsigned>(request.len + 1, kMaxBeats);
+  burst.bytes = 1u << std::min<uint32_t>(request.size, 4);
+  burst.serial = ++serial_;
+  burst.resp = response_for(burst.address, burst.end());
+  return burst;
+}
+
 std::vector<const AxiDram::Burst *> AxiDram::outstanding_writes() const {
   std::vector<const Burst *> list;
   for (const Burst &burst : write_data_) list.push_back(&burst);
@@ -212,13 +223,7 @@ void AxiDram::accept_write_address(const Address &request) {
   for (const Burst *other : outstanding_writes()) {
     if (other->id == request.id) env_.error(format("AW ID %u reused while its write is outstanding", request.id));
   }
-  Burst burst;
-  burst.id = request.id;
-  burst.address = request.addr;
-  burst.beats = std::min<unsigned>(request.len + 1, kMaxBeats);
-  burst.bytes = 1u << std::min<uint32_t>(request.size, 4);
-  burst.serial = ++serial_;
-  burst.resp = response_for(burst.address, burst.end());
+  Burst burst = new_burst(request);
   if (overlaps(burst, outstanding_writes())) {
     env_.error(format("write at 0x%08x overlaps an outstanding write", burst.address));
   }
@@ -296,13 +301,7 @@ void AxiDram::accept_read(const Address &request) {
   for (const Burst &other : reads_) {
     if (other.id == request.id) env_.error(format("AR ID %u reused while its read is outstanding", request.id));
   }
-  Burst burst;
-  burst.id = request.id;
-  burst.address = request.addr;
-  burst.beats = std::min<unsigned>(request.len + 1, kMaxBeats);
-  burst.bytes = 1u << std::min<uint32_t>(request.size, 4);
-  burst.serial = ++serial_;
-  burst.resp = response_for(burst.address, burst.end());
+  Burst burst = new_burst(request);
   burst.ready_at = env_.cycle + latency(burst);
   if (overlaps(burst, outstanding_writes())) {
     env_.error(format("read at 0x%08x overlaps an outstanding write", burst.address));

@@ -140,6 +140,8 @@ class AxiDram : public Agent {
   bool check_address(const Address &request, const char *channel);
   bool overlaps(const Burst &burst, const std::vector<const Burst *> &others) const;
   AxiResp response_for(uint32_t address, uint64_t end) const;
+  // A burst of the request with its serial number and response
+  Burst new_burst(const Address &request);
   unsigned latency(const Burst &burst);
   void accept_write_address(const Address &request);
   void accept_write_data(const Data &beat);

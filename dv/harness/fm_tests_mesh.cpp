@@ -494,6 +494,25 @@ void probe_cluster(Sim &sim, unsigned cluster, uint32_t value) {
 
 void ndmreset(Sim &sim, bool asserted) { sim.apb_write(kDmControl, kDmActive | (asserted ? kNdmReset : 0)); }
 
+// A system bus read into cluster 0 while it is in reset gets an error
+void expect_bus_error_in_reset(Sim &sim) {
+  const SbResult during = sba_access(sim, false, kTcdmBase + kProbeOffset);
+  if (!during.error) {
+    throw TestFailure(format("system bus read of cluster 0 during ndmreset answered 0x%08x without error",
+                             during.data));
+  }
+}
+
+// The core takes BOOT_ADDR as it leaves the cluster reset, so hart 0 boots
+// through a first ndmreset
+void boot_through_ndmreset(Sim &sim, uint32_t entry) {
+  sim.apb_write(kDmControl, kDmActive);
+  ndmreset(sim, true);
+  sim.apb_write(kApbBootAddr, entry);
+  sim.apb_write(kApbFetchEn, 1);
+  ndmreset(sim, false);
+}
+
 bool fetches_line(const AxiDram::ReadRecord &read, uint32_t address) {
   return read.address <= address && address < read.address + read.beats * AxiDram::kBusBytes;
 }
@@ -510,13 +529,7 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
   ProgramRun run(sim, program_path(options, "top/reset_refill"), false);
   const uint32_t entry = run.program.symbol("reset_entry");
 
-  // The core takes BOOT_ADDR as it leaves the cluster reset, so we boot
-  // through a first ndmreset
-  sim.apb_write(kDmControl, kDmActive);
-  ndmreset(sim, true);
-  sim.apb_write(kApbBootAddr, entry);
-  sim.apb_write(kApbFetchEn, 1);
-  ndmreset(sim, false);
+  boot_through_ndmreset(sim, entry);
 
   auto line_reads = [&] {
     std::vector<AxiDram::ReadRecord> reads;
@@ -544,12 +557,7 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
   const AxiDram::ReadRecord stale = line_reads()[1];
   ndmreset(sim, true);
 
-  // A system bus read into the cluster while it is in reset gets an error
-  const SbResult during = sba_access(sim, false, kTcdmBase + kProbeOffset);
-  if (!during.error) {
-    throw TestFailure(format("system bus read of cluster 0 during ndmreset answered 0x%08x without error",
-                             during.data));
-  }
+  expect_bus_error_in_reset(sim);
   ndmreset(sim, false);
   const uint64_t second_release = sim.env.cycle;
   if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
@@ -580,11 +588,32 @@ std::string test_reset_refill(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(fetched));
 }
 
+// ndmreset held for 4 to 40 cycles, then the first fetch of the boot line and a
+// system bus probe of every cluster, tagged with the top bits of probe_tag
+void ndmreset_and_probe(Sim &sim, MeshRun &mesh, uint32_t probe_tag) {
+  ndmreset(sim, true);
+  sim.run(sim.env.random.range(4, 40));
+  mesh.clear_interrupts();
+  const size_t reads_before = sim.dram.reads_since_reset().size();
+  ndmreset(sim, false);
+  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
+  const uint32_t boot = mesh.run.program.image.entry;
+  sim.wait(
+      [&] {
+        const auto &log = sim.dram.reads_since_reset();
+        for (size_t i = reads_before; i < log.size(); ++i) {
+          if (fetches_line(log[i], boot)) return true;
+        }
+        return false;
+      },
+      20000, "the first fetch after ndmreset");
+  for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, probe_tag | c << 16 | (sim.env.cycle & 0xFFFF));
+}
+
 // ndmreset with DMA bursts in flight on every cluster, then the whole program again
 std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
   start(sim, 4000000);
   MeshRun mesh(sim, program_path(options, "top/mesh_traffic"), false);
-  const Program &program = mesh.run.program;
   const std::vector<uint8_t> data = mesh.run.preload_random("mesh_input");
   sim.apb_write(kDmControl, kDmActive);
   mesh.boot();
@@ -595,28 +624,12 @@ std::string test_reset_ndmreset_traffic(Sim &sim, const Options &options) {
     for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) count += read.beats > 2;
     return count;
   };
-  const uint32_t boot = program.image.entry;
   mesh.wait([&] { return dma_reads() != 0; }, 1000000, "a DMA burst");
   sim.run(sim.env.random.range(0, 60));
   const unsigned reads = sim.dram.reads_outstanding();
   const unsigned writes = sim.dram.writes_outstanding();
   const uint64_t asserted = sim.env.cycle;
-  ndmreset(sim, true);
-  sim.run(sim.env.random.range(4, 40));
-  mesh.clear_interrupts();
-  const size_t reads_before = sim.dram.reads_since_reset().size();
-  ndmreset(sim, false);
-  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
-  sim.wait(
-      [&] {
-        const auto &log = sim.dram.reads_since_reset();
-        for (size_t i = reads_before; i < log.size(); ++i) {
-          if (fetches_line(log[i], boot)) return true;
-        }
-        return false;
-      },
-      20000, "the first fetch after ndmreset");
-  for (unsigned c = 0; c < kBuild.clusters; ++c) probe_cluster(sim, c, 0xD0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
+  ndmreset_and_probe(sim, mesh, 0xD0000000u);
 
   mesh.finish_passed(3000000);
   check_traffic(sim, mesh, data);
@@ -758,12 +771,7 @@ std::string run_reset_epoch(Sim &sim, const Options &options, bool load) {
     return nullptr;
   };
 
-  // Boot the first line through a first ndmreset
-  sim.apb_write(kDmControl, kDmActive);
-  ndmreset(sim, true);
-  sim.apb_write(kApbBootAddr, entries[0]);
-  sim.apb_write(kApbFetchEn, 1);
-  ndmreset(sim, false);
+  boot_through_ndmreset(sim, entries[0]);
   sim.wait([&] { return read_of(targets[0], 0) != nullptr; }, 4000, format("the first line's %s", kind));
   const size_t first_index = read_of(targets[0], 0) - sim.dram.reads_since_reset().data();
   sim.run(sim.env.random.range(0, 200));
@@ -782,11 +790,7 @@ std::string run_reset_epoch(Sim &sim, const Options &options, bool load) {
   sim.run(sim.env.random.range(0, 60));
   ndmreset(sim, true);
   sim.apb_write(kApbBootAddr, entries[2]);
-  const SbResult during = sba_access(sim, false, kTcdmBase + kProbeOffset);
-  if (!during.error) {
-    throw TestFailure(format("system bus read of cluster 0 during ndmreset answered 0x%08x without error",
-                             during.data));
-  }
+  expect_bus_error_in_reset(sim);
   ndmreset(sim, false);
   const uint64_t released = sim.env.cycle;
   const AxiDram::ReadRecord first = sim.dram.reads_since_reset()[first_index];
@@ -1210,24 +1214,7 @@ std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
   const unsigned writes = sim.dram.writes_outstanding();
   const unsigned written = output_writes();
   const uint64_t asserted = sim.env.cycle;
-  ndmreset(sim, true);
-  sim.run(sim.env.random.range(4, 40));
-  mesh.clear_interrupts();
-  const size_t reads_before = sim.dram.reads_since_reset().size();
-  ndmreset(sim, false);
-  if (sim.apb_read(kApbId) != kApbIdValue) throw TestFailure("ID read right after ndmreset is wrong");
-  sim.wait(
-      [&] {
-        const auto &log = sim.dram.reads_since_reset();
-        for (size_t i = reads_before; i < log.size(); ++i) {
-          if (fetches_line(log[i], program.image.entry)) return true;
-        }
-        return false;
-      },
-      20000, "the first fetch after ndmreset");
-  for (unsigned c = 0; c < kBuild.clusters; ++c) {
-    probe_cluster(sim, c, 0xE0000000u | c << 16 | (sim.env.cycle & 0xFFFF));
-  }
+  ndmreset_and_probe(sim, mesh, 0xE0000000u);
 
   mesh.finish_passed(1400000);
   mesh.compare("dma_result", "dma_result_end");
