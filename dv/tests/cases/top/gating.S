@@ -1,30 +1,27 @@
 # Every core of cluster 0 asleep at a barrier, released by the last core on a doorbell
 #include "fm_test.h"
+#include "top_macros.inc"
+
+# Arrival at barrier 0 with its event as the only wake-up, then the wait
+.macro arrive_and_sleep
+  li t1, FM_EVT_BARRIER(0)
+  li t0, FM_EBP_EVT_MASK
+  sw t1, 0(t0)
+  li t0, FM_EBP_BAR_ARRIVE(0)
+  sw zero, 0(t0)
+  li t0, FM_EBP_EVT_WAIT
+  lw t2, 0(t0)
+.endm
 
   .text
   .globl main
 main:
-  li t0, FM_EBP_CLUSTER_ID
-  lw t1, 0(t0)
-  bnez t1, park
-  li t0, FM_EBP_CORE_ID
-  lw s1, 0(t0)
-  # 64 bits of VLEN per core: four cores with VLEN 256, two with VLEN 128
-  csrr t0, vlenb
-  srli s2, t0, 3
-  bgeu s1, s2, park
+  cluster0_cores
   addi s3, s2, -1
 
   # core 0 sets up the barrier before it lets the others go
   bnez s1, follower
-  li t1, 1
-  sll t1, t1, s2
-  addi t1, t1, -1
-  li t0, FM_EBP_BAR_MASK(0)
-  sw t1, 0(t0)
-  andi t1, t1, -2
-  li t0, FM_EBP_SW_EVENT
-  sw t1, 0(t0)
+  barrier_open
   j ready
 follower:
   li t1, FM_EVT_SOFTWARE
@@ -46,13 +43,7 @@ ready:
   fence
   beq s1, s3, last
 
-  li t1, FM_EVT_BARRIER(0)
-  li t0, FM_EBP_EVT_MASK
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t2, 0(t0)
+  arrive_and_sleep
   j released
 
   # the last core sleeps on the doorbell, then arrives
@@ -68,13 +59,7 @@ last:
   li t1, FM_EVT_DOORBELL
   li t0, FM_EBP_EVT_STATUS
   sw t1, 0(t0)
-  li t1, FM_EVT_BARRIER(0)
-  li t0, FM_EBP_EVT_MASK
-  sw t1, 0(t0)
-  li t0, FM_EBP_BAR_ARRIVE(0)
-  sw zero, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t2, 0(t0)
+  arrive_and_sleep
 
 released:
   la t0, gating_woken
@@ -96,9 +81,7 @@ released:
   li a0, 0
   j fm_exit
 
-park:
-  wfi
-  j park
+  park_routine
 
   .data
   .align 6

@@ -1,6 +1,7 @@
 # DMA on every core of every cluster at once: shared memory to L2 and L2 to
 # DRAM in 2D and 3D, and the next cluster's shared memory to L2
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ HART_INPUT, 1024
   .equ TCDM_OFFSET, 0x4000
@@ -13,15 +14,7 @@
 main:
   call mesh_identity
 
-  # a doorbell from before a cluster reset survives it
-  bnez s1, 1f
-  li t0, FM_EBP_DOORBELL
-  li t1, 0xff
-  sw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  li t1, FM_EVT_DOORBELL
-  sw t1, 0(t0)
-1:
+  clear_doorbell_after_reset
   call mesh_barrier_setup
 
   # s5 our input, s6 our block in shared memory, s7 our L2 block, s8 our output
@@ -144,12 +137,7 @@ main:
 # push theirs at the same time, so a DMA event alone does not mean that ours
 # is done. Fails unless it completes with done. Uses t0 to t2.
 dma_run:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
+  dma_addresses
   li t0, FM_DMA_COUNT1
   sw a3, 0(t0)
   li t0, FM_DMA_SRC_STRIDE1

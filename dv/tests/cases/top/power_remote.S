@@ -1,5 +1,6 @@
 # Cluster 1 reaches into cluster 0 while the host has it stopped
 #include "fm_test.h"
+#include "top_macros.inc"
 
   .equ REMOTE_BASE, FM_TCDM_BASE + 0x100
   .equ LOCAL_BASE, FM_TCDM_BASE + FM_TCDM_STRIDE + 0x100
@@ -31,9 +32,7 @@ main:
   sw t1, 0(t0)
   li a0, FM_EVT_DOORBELL
   call wait_event
-park:
-  wfi
-  j park
+  park_routine
 
 prober:
   bnez s1, park
@@ -115,15 +114,7 @@ report_phase:
   sw a0, 0(t0)
   ret
 
-# Waits until the event in a0 is set, then clears it. Uses t0 and t1.
-wait_event:
-  li t0, FM_EBP_EVT_MASK
-  sw a0, 0(t0)
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  sw a0, 0(t0)
-  ret
+  wait_event_routine
 
 clear_doorbell:
   li t0, FM_EBP_DOORBELL
@@ -137,25 +128,8 @@ clear_doorbell:
 # One row of a2 bytes from a0 to a1. Returns the descriptor's final status in a0.
 # Uses t0 to t3.
 dma_start:
-  li t0, FM_DMA_SRC
-  sw a0, 0(t0)
-  li t0, FM_DMA_DST
-  sw a1, 0(t0)
-  li t0, FM_DMA_LENGTH
-  sw a2, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw zero, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT1
-  sw t1, 0(t0)
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
+  dma_addresses
+  dma_single_row
   li t0, FM_EBP_EVT_MASK
   li t1, FM_EVT_DMA
   sw t1, 0(t0)
