@@ -1004,10 +1004,14 @@ A stream writes bank 0 only every other cycle, so one of the two cycles is
 always free. The arbiter tells the tree which cycles are reduction slots
 (``o_tree_slot``).
 
-One case still waits longer, which we found by working the rules and have
-not measured. A 16-bit NLU stream holds W1 of each bank for two cycles in
-every four, so a pipe that alternates banks beside it can only issue in
-every other cycle.
+One case still waits longer. A 16-bit NLU group books W1 of its bank for
+two cycles in a row, so an NLU stream holds each bank for two cycles in
+every four, and a pipe that alternates banks beside it issues only every
+other cycle. With an LMUL 8 ``vexp.vx`` at SEW 16, sixteen back-to-back
+LMUL 1 ``vadd.vv`` or ``vmul.vv`` take 48 cycles instead of 32 on both
+builds, and the NLU itself and LMUL 8 loads beside it lose nothing
+(``make test-vector``). No target depends on this, because the softmax
+kernel puts only reductions and memory instructions beside its NLU passes.
 
 Bank grants and W1 bookings are made by ``fm_vbank_arbiter`` next to the
 scoreboard, and its stall joins the scoreboard hazard of each pipe. The
@@ -1328,8 +1332,10 @@ requantize chained into ``vmax``, each allowed to lose one cycle; 16-bit NLU ins
 multiply and ALU instructions that become ready 0 to 9 cycles after the
 first NLU group; indexed loads and stores whose index width differs from SEW
 beside ``vmul.vv`` and ``vadd.vv``; compares at every SEW and LMUL beside
-dot products and an NLU stream; and a reset in the middle of traffic
-followed by a load in the first cycle after it. A failing check that names
+dot products and an NLU stream; a reset in the middle of traffic
+followed by a load in the first cycle after it; and an LMUL 8 ``vexp.vx``
+at SEW 16 beside sixteen back-to-back ``vadd.vv`` or ``vmul.vv`` at LMUL 1
+and beside two LMUL 8 ``vle32.v``, each stream also run alone. A failing check that names
 itself, such as ``dot_memory_rate``, counts as a known issue when the
 known-failures list has a line ``vector BUILD NAME reason`` for it. A monitor checks every cycle that
 ``o_trace_vstore`` holds exactly the store requests that the two port
@@ -1365,6 +1371,14 @@ in a cycle booked for it.
      - the same
    * - ``vmslt.vv`` at LMUL 8 beside 16 back-to-back ``vdot4.vv``
      - 16 groups in 16 cycles while the dot products run
+     - the same
+   * - 16 x ``vadd.vv`` or ``vmul.vv`` at LMUL 1 beside an LMUL 8
+       ``vexp.vx`` at SEW 16 (check: at least every other cycle)
+     - 48 cycles instead of 32 alone, 16 to 18 groups in the NLU's 32 cycles
+     - the same
+   * - Two LMUL 8 ``vle32.v`` beside the same ``vexp.vx`` (check: at
+       most one cycle lost)
+     - no cycle lost, and the NLU issues back to back beside every stream
      - the same
    * - Softmax of a 256-element Q7.8 row, first load to last store
      - 232 cycles (target 256)

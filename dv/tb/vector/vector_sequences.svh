@@ -971,6 +971,7 @@ task automatic run_rates();
   run_reduce_beside_dots();
   run_requant_max();
   run_nlu16_beside();
+  run_beside_nlu16_stream();
   run_indexed_beside();
   run_compare_beside();
   stall_percent = 0;
@@ -1156,6 +1157,120 @@ task automatic run_nlu16_beside();
     check(alu_covered[offset], $sformatf("vadd.vv started %0d cycles after a 16-bit NLU group",
                                          offset));
   end
+endtask
+
+// Sixteen back-to-back LMUL 1 vadd.vv or vmul.vv, or two LMUL 8 vle32.v,
+// beside an LMUL 8 vexp.vx at SEW 16. Each stream runs alone first, and the
+// cycles it loses beside the NLU are the difference. We use LMUL 8 loads
+// because LMUL 1 loads leave gaps of their own. The bank rules give the
+// expected loss. A load writes through W0 and shares no read port with the
+// NLU, so it loses nothing. An ALU or multiply group needs W1 of its bank,
+// which the NLU holds for two cycles in every four, so while the NLU streams
+// such a group issues only every other cycle.
+longint stream_first;
+longint stream_last;
+int stream_groups;
+longint nlu_first;
+longint nlu_last;
+int nlu_groups;
+int inside_nlu;
+
+task automatic watch_stream(int kind, int groups, int nlu_steps);
+  stream_first = -1;
+  stream_last = -1;
+  stream_groups = 0;
+  nlu_first = -1;
+  nlu_last = -1;
+  nlu_groups = 0;
+  inside_nlu = 0;
+  for (int waited = 0; waited < 2000; waited++) begin
+    bit stream_step;
+    bit writes;
+    if (stream_groups >= groups && nlu_groups >= nlu_steps) break;
+    @(negedge clk);
+    writes = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) writes |= (dut.lsu_write[lane].bits != '0);
+    unique case (kind)
+      0: stream_step = dut.alu_issue.valid;
+      1: stream_step = dut.mul_issue.valid;
+      default: stream_step = writes;
+    endcase
+    if (dut.nlu_issue.valid) begin
+      if (nlu_first < 0) nlu_first = cycle;
+      nlu_last = cycle;
+      nlu_groups++;
+    end
+    if (stream_step) begin
+      if (stream_first < 0) stream_first = cycle;
+      stream_last = cycle;
+      stream_groups++;
+      if (nlu_first >= 0 && nlu_groups < nlu_steps) inside_nlu++;
+    end
+  end
+endtask
+
+task automatic run_beside_nlu16_stream();
+  localparam int STEPS = 16;
+  localparam int NLU_STEPS = 32;
+  localparam string NAMES[3] = '{"vadd.vv", "vmul.vv", "vle32.v"};
+  int saved_stall;
+  int saved_pending;
+  saved_stall = stall_percent;
+  saved_pending = pending_percent;
+  stall_percent = 0;
+  pending_percent = 0;
+  for (int kind = 0; kind < 3; kind++) begin
+    longint span[2];
+    longint nlu_span;
+    int overlapped;
+    int lost;
+    for (int beside = 0; beside < 2; beside++) begin
+      drain();
+      if (beside) begin
+        push_insn(make(custom0(6'b010000, 1'b1, 8, 10, 3'b100, 16), 1, 3, vlmax(1, 3), 0,
+                       32'h0000_0100, 0));
+      end
+      for (int step = 0; step < STEPS; step++) begin
+        unique case (kind)
+          0: push_insn(make(opv(6'b000000, 1'b1, 1 + step % 3, 4 + step % 3, OPIVV, 24 + step % 8),
+                            2, 0, vlmax(2, 0), 0, 0, 0));
+          1: push_insn(make(opv(6'b100101, 1'b1, 1 + step % 3, 4 + step % 3, OPMVV, 24 + step % 8),
+                            2, 0, vlmax(2, 0), 0, 0, 0));
+          default: begin
+            if (step % 8 == 0) begin
+              push_insn(make(memory_insn(0, 0, 1, 0, 4, (step % 16 == 0) ? 24 : 0), 2, 3,
+                             vlmax(2, 3), 0, LOCAL_BASE + 32'h2000 + 32'(step) * VLENB, 0));
+            end
+          end
+        endcase
+      end
+      watch_stream(kind, 2 * STEPS, beside ? NLU_STEPS : 0);
+      push_check($sformatf("%s stream %s", NAMES[kind], beside ? "beside a 16-bit vexp.vx" :
+                           "alone"));
+      check(stream_groups == 2 * STEPS && nlu_groups == (beside ? NLU_STEPS : 0), $sformatf(
+            "%s stream: %0d of %0d groups, %0d of %0d NLU steps", NAMES[kind], stream_groups,
+            2 * STEPS, nlu_groups, beside ? NLU_STEPS : 0));
+      span[beside] = stream_last - stream_first + 1;
+    end
+    nlu_span = nlu_last - nlu_first + 1;
+    overlapped = inside_nlu;
+    lost = int'(span[1] - span[0]);
+    $display("%s rate beside a 16-bit NLU stream: %0d groups in %0d cycles alone, %0d beside (%0d lost), %0d groups during the NLU's %0d cycles",
+             NAMES[kind], 2 * STEPS, span[0], span[1], lost, overlapped, nlu_span);
+    check(nlu_span == NLU_STEPS, $sformatf("16-bit vexp.vx beside %s issues back to back (%0d cycles)",
+                                           NAMES[kind], nlu_span));
+    if (kind == 2) begin
+      check_named(lost <= 1, "nlu16_load_rate", $sformatf(
+                  "vle32.v beside a 16-bit NLU stream loses at most one cycle (%0d)", lost));
+    end else begin
+      check_named(2 * overlapped + 2 >= nlu_span, "nlu16_w1_rate", $sformatf(
+                  "%s beside a 16-bit NLU stream issues at least every other cycle (%0d groups in %0d cycles)",
+                  NAMES[kind], overlapped, nlu_span));
+    end
+  end
+  drain();
+  stall_percent = saved_stall;
+  pending_percent = saved_pending;
 endtask
 
 // Indexed loads and stores whose index width differs from SEW, beside
