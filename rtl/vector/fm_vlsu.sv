@@ -216,20 +216,17 @@ module fm_vlsu
   logic gen_slot_r;
   logic drain_slot_r;
   lsu_context_t [1:0] context_r;
+  logic [1:0][OFFSET_W-1:0] span_r;
   logic [1:0][WORD_W-1:0] range_low_r;
   logic [1:0][WORD_W-1:0] range_high_r;
   logic [1:0] range_empty_r;
   logic [1:0] range_valid_r;
   logic [VLEN-1:0] mask_r;
-  lsu_context_t gen_context_r;
-  logic [OFFSET_W-1:0] gen_span_r;
   lsu_context_t gen_context;
   logic [SB_ID_W-1:0] drain_id;
   logic drain_serial;
 
-  // The generator keeps its own copy of its slot's context, because a select
-  // by gen_slot_r would fan out to every field the generator reads.
-  assign gen_context  = gen_context_r;
+  assign gen_context  = context_r[gen_slot_r];
   assign drain_id     = context_r[drain_slot_r].uop.id;
   assign drain_serial = context_r[drain_slot_r].uop.serial;
 
@@ -489,7 +486,7 @@ module fm_vlsu
   logic [WORD_W-1:0] slot_low;
   logic [WORD_W-1:0] slot_high;
 
-  always_comb word_range_of(gen_context, gen_span_r, slot_low, slot_high);
+  always_comb word_range_of(gen_context, span_r[gen_slot_r], slot_low, slot_high);
 
   // Slot control
   logic slot_r;
@@ -540,8 +537,7 @@ module fm_vlsu
   always_ff @(posedge i_clk) begin
     if (start) begin
       context_r[slot_r] <= start_context;
-      gen_context_r <= start_context;
-      gen_span_r <= start_span;
+      span_r[slot_r] <= start_span;
     end
     if (range_pending_r) begin
       range_low_r[gen_slot_r]   <= slot_low;
