@@ -10,11 +10,20 @@ set io_max [expr {0.2 * $clock_period}]
 set output_min 0
 
 # A data input can change as early as its driving register's clock-to-q at
-# the fast corner. The fastest flop the flow maps to is DFFHQNx1 at 32 ps
-# (minimum slew and load, ASAP7 FF library). The flow gives the neighbour's
-# clock no latency, so we add none, and hold on inputs is left to the flow's
-# hold repair after clock tree synthesis.
-set input_min 32
+# the fast corner. Yosys maps every flop to DFFHQx4, the library's only
+# rising-edge flop with a true output, and the resizer keeps that function.
+# Its fastest clock-to-q in the FF library is 46 ps, at 5 ps clock slew and
+# 0.72 fF load, so no register can change its output earlier.
+#
+# Up to clock tree synthesis every clock is ideal with no latency, on our
+# side and the neighbour's alike, so the 46 ps stand as they are. From CTS on
+# our own registers see the propagated tree, while these delays stay on the
+# latency-free edge at the port. A neighbour in the same balanced tree
+# launches about one insertion delay later than that, so the flow's hold
+# repair pads every input by roughly the insertion delay more than needed.
+# We accept that pessimism until a unit has been through CTS and its insertion
+# delay is known.
+set input_min 46
 
 set data_inputs [all_inputs -no_clocks]
 
