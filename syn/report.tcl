@@ -38,7 +38,12 @@ proc fm_logic_cells { } {
 proc fm_report { file stage corners checks } {
   set out [open $file w]
   set instances [fm_logic_cells]
+  # Clock-gate enables and anything else outside the four groups stay in
+  # the clock's own group, which is counted like the others
   set groups {in2out in2reg reg2out reg2reg}
+  foreach clock [all_clocks] {
+    lappend groups [get_name $clock]
+  }
 
   # Worst paths
   close $out
@@ -65,7 +70,7 @@ proc fm_report { file stage corners checks } {
       foreach group $groups {
         set slack [fm_worst $corner $delay $group]
         if { $slack eq "" } {
-          puts $out [format "  %-2s %-5s %-8s no paths" $corner $check $group]
+          puts $out [format "  %-2s %-5s %-10s no paths" $corner $check $group]
           continue
         }
         set verdict "ok"
@@ -73,7 +78,7 @@ proc fm_report { file stage corners checks } {
           set verdict [expr {$counted ? "FAIL" : "negative, not counted"}]
           incr failed $counted
         }
-        puts $out [format "  %-2s %-5s %-8s %9.1f ps  %s" $corner $check $group $slack $verdict]
+        puts $out [format "  %-2s %-5s %-10s %9.1f ps  %s" $corner $check $group $slack $verdict]
       }
     }
   }
@@ -88,9 +93,8 @@ proc fm_report { file stage corners checks } {
       set ends [find_timing_paths -corner $corner -path_delay $delay -group_path_count 10 \
         -endpoint_path_count 1 -slack_max 0 -sort_by_slack]
       foreach end [lrange $ends 0 9] {
-        set path [get_property $end path]
         puts $out [format "  failing %s %s %9.1f ps  %s -> %s" $corner $check \
-          [get_property $end slack] [get_full_name [get_property $path startpoint]] \
+          [get_property $end slack] [get_full_name [get_property $end startpoint]] \
           [get_full_name [get_property $end endpoint]]]
       }
     }
