@@ -223,10 +223,11 @@ module fm_vlsu
   logic [1:0] range_valid_r;
   logic [VLEN-1:0] mask_r;
   lsu_context_t gen_context;
+  lsu_context_t gen_context_r;
   logic [SB_ID_W-1:0] drain_id;
   logic drain_serial;
 
-  assign gen_context  = context_r[gen_slot_r];
+  assign gen_context  = gen_context_r;
   assign drain_id     = context_r[drain_slot_r].uop.id;
   assign drain_serial = context_r[drain_slot_r].uop.serial;
 
@@ -539,6 +540,12 @@ module fm_vlsu
       context_r[slot_r] <= start_context;
       span_r[slot_r] <= start_span;
     end
+
+    // The generator's slot is the one just written, so we keep a copy of
+    // its context rather than select it with gen_slot_r, which drives every
+    // field and sits at the start of the scoreboard and bank checks.
+    if (start) gen_context_r <= start_context;
+
     if (range_pending_r) begin
       range_low_r[gen_slot_r]   <= slot_low;
       range_high_r[gen_slot_r]  <= slot_high;
@@ -601,6 +608,11 @@ module fm_vlsu
                            rows_empty, commit, fifo_uop.stride[31:OFFSET_W], gen_context.flush};
 
 `ifndef SYNTHESIS
+  property p_gen_context_copy;
+    @(posedge i_clk) disable iff (!i_rst_n) gen_busy |-> gen_context_r == context_r[gen_slot_r];
+  endproperty
+  assert property (p_gen_context_copy);
+
   property p_uop_handshake;
     @(posedge i_clk) disable iff (!i_rst_n) i_uop_valid |-> o_uop_ready;
   endproperty

@@ -103,9 +103,14 @@ module fm_vlsu_gen
   logic generate_done_r;
   logic stall;
   logic issue;
+  logic [BATCH_W-1:0] issue_batch_nxt;
   logic [BATCH_W-1:0] data_group;
   logic [BATCH_W-1:0] index_group;
-  logic data_group_valid;
+  logic data_group_valid_r;
+  logic [VFRONT_W-1:0] data_front_r;
+  logic [VFRONT_W-1:0] index_front_r;
+  vrange_t data_range;
+  vrange_t index_range;
 
   logic stage2_valid_r;
   logic [BATCH_W-1:0] stage2_batch_r;
@@ -130,14 +135,29 @@ module fm_vlsu_gen
   logic [VSTART_W-1:0] stage4_fault_index_r;
   logic [31:0] stage4_tval_r;
 
+  assign issue = i_run && !generate_done_r && !stall && !i_hazard;
+
+  // Register words of the next batch. We work them out a cycle ahead, so that
+  // the scoreboard and bank checks of the batch start from registers. The
+  // instruction fields are already stable in the start cycle.
   always_comb begin
-    if (i_word_mode) data_group = issue_batch_r;
-    else data_group = BATCH_W'(issue_batch_r >> (2'd2 - i_size_log));
-    index_group = BATCH_W'(issue_batch_r >> (2'd2 - i_index_log));
-    data_group_valid = (data_group < i_group_end);
+    issue_batch_nxt = issue_batch_r;
+    if (issue) issue_batch_nxt = issue_batch_r + 1'b1;
+    else if (i_start) issue_batch_nxt = i_batch_first;
+
+    if (i_word_mode) data_group = issue_batch_nxt;
+    else data_group = BATCH_W'(issue_batch_nxt >> (2'd2 - i_size_log));
+    index_group = BATCH_W'(issue_batch_nxt >> (2'd2 - i_index_log));
   end
 
-  assign issue = i_run && !generate_done_r && !stall && !i_hazard;
+  always_ff @(posedge i_clk) begin
+    data_group_valid_r <= (data_group < i_group_end);
+    data_front_r <= word_range(i_uop.vd, GROUP_W'(data_group), 1).lo;
+    index_front_r <= word_range(i_uop.vs2, GROUP_W'(index_group), 1).lo;
+  end
+
+  assign data_range  = '{lo: data_front_r, hi: data_front_r + 1'b1};
+  assign index_range = '{lo: index_front_r, hi: index_front_r + 1'b1};
 
   always_comb begin
     o_query = '0;
@@ -146,20 +166,14 @@ module fm_vlsu_gen
     if (i_mask_phase) begin
       o_query.reads[0] = '{lo: '0, hi: VFRONT_W'(LANE_VREG_WORDS)};
     end else begin
-      if (data_group_valid && !load) begin
-        o_query.reads[0] = word_range(i_uop.vd, GROUP_W'(data_group), 1);
-      end
-      if (data_group_valid && load) begin
-        o_query.write = word_range(i_uop.vd, GROUP_W'(data_group), 1);
-      end
-      if (indexed) begin
-        o_query.reads[1] = word_range(i_uop.vs2, GROUP_W'(index_group), 1);
-      end
+      if (data_group_valid_r && !load) o_query.reads[0] = data_range;
+      if (data_group_valid_r && load) o_query.write = data_range;
+      if (indexed) o_query.reads[1] = index_range;
     end
   end
 
-  assign o_raddr_data  = VADDR_W'(word_range(i_uop.vd, GROUP_W'(data_group), 1).lo);
-  assign o_raddr_index = VADDR_W'(word_range(i_uop.vs2, GROUP_W'(index_group), 1).lo);
+  assign o_raddr_data  = VADDR_W'(data_front_r);
+  assign o_raddr_index = VADDR_W'(index_front_r);
 
   always_comb begin
     logic [BATCH_W-1:0] next;
@@ -438,6 +452,29 @@ module fm_vlsu_gen
                            i_uop.group_end, i_uop.scalar_result, index_group[BATCH_W-1:GROUP_W]};
 
 `ifndef SYNTHESIS
+  // The words worked out a cycle ahead are those of the current batch
+  logic [BATCH_W-1:0] current_data_group;
+  logic [BATCH_W-1:0] current_index_group;
+  logic current_data_valid;
+  logic [VFRONT_W-1:0] current_data_front;
+  logic [VFRONT_W-1:0] current_index_front;
+
+  always_comb begin
+    if (i_word_mode) current_data_group = issue_batch_r;
+    else current_data_group = BATCH_W'(issue_batch_r >> (2'd2 - i_size_log));
+    current_index_group = BATCH_W'(issue_batch_r >> (2'd2 - i_index_log));
+    current_data_valid  = (current_data_group < i_group_end);
+    current_data_front  = word_range(i_uop.vd, GROUP_W'(current_data_group), 1).lo;
+    current_index_front = word_range(i_uop.vs2, GROUP_W'(current_index_group), 1).lo;
+  end
+
+  property p_fronts_current;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_run && !generate_done_r |-> (data_group_valid_r == current_data_valid) &&
+        (data_front_r == current_data_front) && (index_front_r == current_index_front);
+  endproperty
+  assert property (p_fronts_current);
+
   property p_no_issue_past_end;
     @(posedge i_clk) disable iff (!i_rst_n) issue |-> issue_batch_r < i_batch_end;
   endproperty
