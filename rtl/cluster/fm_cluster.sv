@@ -83,6 +83,14 @@ module fm_cluster
 
   assign o_debug_unavailable = {CORES{!cluster_rst_n}};
 
+  // Cluster number
+  // The number is a tie-off at the top, but it reaches every core and the
+  // network interface, so we take it from a register to keep it off the
+  // port's input budget. The block reset is longer than this one cycle.
+  logic [1:0] cluster_id_r;
+
+  always_ff @(posedge i_clk) cluster_id_r <= i_cluster_id;
+
   // Shared-memory ports
   logic         [PORTS-1:0]       tcdm_req_valid;
   tcdm_req_t    [PORTS-1:0]       tcdm_req;
@@ -198,8 +206,8 @@ module fm_cluster
     ) u_core (
         .i_clk                 (core_clk[core]),
         .i_rst_n               (cluster_rst_n),
-        .i_hart_id             (32'(i_cluster_id) * 32'(CORES) + 32'(core)),
-        .i_cluster_id          (i_cluster_id),
+        .i_hart_id             (32'(cluster_id_r) * 32'(CORES) + 32'(core)),
+        .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
         .i_boot_addr           (i_boot_addr),
         .i_fetch_enable        (i_fetch_enable[core]),
@@ -258,7 +266,7 @@ module fm_cluster
     ) u_demux (
         .i_clk             (core_clk[core]),
         .i_rst_n           (cluster_rst_n),
-        .i_cluster_id      (i_cluster_id),
+        .i_cluster_id      (cluster_id_r),
         .i_core_id         (2'(core)),
         .i_req_valid       (dmem_valid),
         .i_req             (dmem_req),
@@ -295,9 +303,9 @@ module fm_cluster
         .i_clk                 (vector_clk[core]),
         .i_rst_n               (cluster_rst_n),
         .i_test_en             (i_test_en),
-        .i_cluster_id          (i_cluster_id),
+        .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
-        .i_hart_id             (4'(32'(i_cluster_id) * 32'(CORES) + 32'(core))),
+        .i_hart_id             (4'(32'(cluster_id_r) * 32'(CORES) + 32'(core))),
         .i_vq_valid            (vq_valid),
         .i_vq                  (vq),
         .o_vq_ready            (vq_ready),
@@ -469,7 +477,7 @@ module fm_cluster
   ) u_dma (
       .i_clk           (dma_clk),
       .i_rst_n         (cluster_rst_n),
-      .i_cluster_id    (i_cluster_id),
+      .i_cluster_id    (cluster_id_r),
       .i_reg_valid     (dma_reg_valid),
       .i_reg_req       (dma_reg_req),
       .o_reg_ready     (dma_reg_ready),
@@ -559,7 +567,7 @@ module fm_cluster
       .i_rst_n        (i_rst_n),
       .i_cluster_rst_n(cluster_rst_n),
       .i_test_en      (i_test_en),
-      .i_cluster_id   (i_cluster_id),
+      .i_cluster_id   (cluster_id_r),
       .i_reg_valid    (ebp_valid),
       .i_reg_req      (ebp_req),
       .o_reg_ready    (ebp_ready),
