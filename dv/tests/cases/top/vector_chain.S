@@ -181,6 +181,10 @@ run_contention:
   vsse32.v v16, (a2), s8
   vlse32.v v8, (a2), s8
   ring_store 32, 8
+  # ring_store leaves t0 as scratch, so set the count again. With t0 left
+  # over, vl would be VLMAX (32 at VLEN 256) and the load would read words
+  # past the one-bank area that no core has written.
+  li t0, ONE_BANK_ELEMENTS
   vsetvli t0, t0, e8, m1, tu, mu
   addi t1, a2, 1
   vsse8.v v24, (t1), s8
