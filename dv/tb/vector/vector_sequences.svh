@@ -673,7 +673,8 @@ function automatic void run_one_bank_narrow();
     // Odd rounds above 32 KiB, where the fourth core's area lies
     base = LOCAL_BASE + ((round % 2 == 0) ? 32'h2000 : 32'h8400) + 4 * BANKS * $urandom_range(3);
     stride = BANKS * 4;
-    count = 16;
+    // Odd rounds run at VLMAX of SEW 8 and LMUL 1 (32 elements with four lanes)
+    count = (round % 2 == 1) ? vlmax(0, 0) : 16;
     // SEW and LMUL code of the masked load, SEW 32 and LMUL 4 in one round of four
     load_log = (round % 4 == 2) ? 2 : 0;
     // The stride register field names x24 (s8), as in the program
