@@ -454,7 +454,7 @@ module fm_vlsu_gen
 `ifndef SYNTHESIS
   // The words worked out a cycle ahead are those of the current batch
   logic [BATCH_W-1:0] current_data_group;
-  logic [BATCH_W-1:0] current_index_group;
+  logic [GROUP_W-1:0] current_index_group;
   logic current_data_valid;
   logic [VFRONT_W-1:0] current_data_front;
   logic [VFRONT_W-1:0] current_index_front;
@@ -462,10 +462,10 @@ module fm_vlsu_gen
   always_comb begin
     if (i_word_mode) current_data_group = issue_batch_r;
     else current_data_group = BATCH_W'(issue_batch_r >> (2'd2 - i_size_log));
-    current_index_group = BATCH_W'(issue_batch_r >> (2'd2 - i_index_log));
+    current_index_group = GROUP_W'(issue_batch_r >> (2'd2 - i_index_log));
     current_data_valid  = (current_data_group < i_group_end);
     current_data_front  = word_range(i_uop.vd, GROUP_W'(current_data_group), 1).lo;
-    current_index_front = word_range(i_uop.vs2, GROUP_W'(current_index_group), 1).lo;
+    current_index_front = word_range(i_uop.vs2, current_index_group, 1).lo;
   end
 
   property p_fronts_current;
