@@ -100,6 +100,7 @@ the customer's requirements.
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
+| 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.43 MAC per cycle per core, 71.4%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.28 of 8, 78.5%) | `make test-top` (`gemm_target`, `gemm`) |
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 207,929 flop bits (small build: 92.5% of 80,217) | `make test-top` (`gating_barrier`) |
@@ -143,19 +144,16 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
 - The GEMM compute loop reaches 71.4% of peak against 75% (`gemm_target`),
   after two attempts. The B loads, requantize, packing and accumulator
   clearing of each block do not fully overlap its 512 cycles of dot products.
-- `vector_chain` fails on the large build. After a strided load at SEW 8
-  with 32-bit elements down one bank, core 3 of cluster 0 gets one stale word
-  in bytes 0, 2 and 3 of three elements, with values that change with the
-  seed, so uninitialized state reaches the register file. Memory holds the
-  right words, a FENCE does not help, and the small build passes, as does a
-  similar sequence in the vector unit's own testbench. The cause has not been
-  found, so this is a possible data corruption in the design.
-- Beside a 16-bit NLU stream another pipe can issue only every other cycle,
-  found by reasoning from the bank bookings and not measured.
-- `debug_busy` fails on both builds because every abstract command finishes
-  before the next DMI access reaches the debug module, so the busy rules of
-  `cmderr` cannot be reached from the APB. The debug module's own testbench
-  checks them.
+- Beside a 16-bit NLU stream, ALU and multiply instructions issue only every
+  other cycle (16 of 32 cycles lost for sixteen LMUL 1 instructions), because
+  each 16-bit NLU group writes one register-file bank in two consecutive
+  cycles. The bank rules allow this, and no target depends on it.
+- `debug_busy` fails on both builds. Measured at the debug module's ports,
+  the core answers an abstract command 2 cycles after the command's DMI
+  request, and the next DMI request arrives 3 cycles after it (a setup and
+  two access cycles, the shortest APB allows), so no APB access can find a
+  command busy. The debug module's own testbench checks `cmderr` 1 with a
+  slow hart.
 - `make synth SYN_TOP=fm_top` has not completed. Its only run was stopped in
   Yosys after about 1.5 hours on a shared machine. `fm_cluster` has not been
   timed, so there is no whole-design timing figure. `fm_vector` was timed
@@ -181,13 +179,11 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   because a cluster is held after every `ndmreset` until every earlier
   response has returned. `reset_epoch` and `reset_epoch_load` show a stale
   response arriving after two quick resets and the cluster waiting for it.
-- The performance counters have no rows of their own in the mutant table.
-  Their lines in `fm_core_csr.sv` are drawn only as part of the core unit.
 - `make ci` takes 67 min 17 s on two cores against the 30-minute limit,
   after two attempts (the large build's elaboration went from about 24 to
   under 3 CPU-minutes, and the unit models compile at `-O1`). The time goes
   into the C++ compiles of the Verilator models, both top-level harnesses
-  among them, the 135 top-level tests and the 38 mutant copies. The share of
+  among them, the 135 top-level tests and the 42 mutant copies. The share of
   each was not measured in one run.
 - With `i_test_en` high, the router's buffer entries all load the link flit,
   so test mode is for scan only.
