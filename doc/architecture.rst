@@ -1303,6 +1303,59 @@ Decisions for the specification
 * A reduction with ``vl`` = 0 writes nothing, and ``vmv.s.x`` writes only
   when ``vstart`` < ``vl``. ``vmv.x.s`` ignores ``vl`` and ``vstart``.
 
+Area
+~~~~
+
+A vector unit of the large build maps to 391,128 ASAP7 cells, nearly nine
+times the 44,677 of the scalar core beside it. The table splits them by
+submodule, as ``make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1`` reports
+them before placement (the run keeps the hierarchy, so no logic is shared
+across these boundaries). Each lane holds its 2 Kib register-file slice in
+flops, which is why the lanes take most of the area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Submodule
+     - Cells
+     - Worst setup slack, slow corner
+   * - Four lanes, without their NLU and multiply pipes (register-file banks, ALU elements, clock gates)
+     - 170,080
+     - +462.1 ps
+   * - Four lane multiply pipes
+     - 65,656
+     - +981.2 ps
+   * - Four lane NLUs
+     - 45,580
+     - +1143.8 ps
+   * - Load-store unit
+     - 42,981
+     - +471.2 ps
+   * - ALU controller with the mask unit and the reduction tree
+     - 26,993
+     - +624.2 ps
+   * - Scoreboard
+     - 15,770
+     - +304.9 ps
+   * - NLU controller
+     - 11,107
+     - +783.4 ps
+   * - Multiply controller
+     - 10,057
+     - +833.6 ps
+   * - Sequencer, without the scoreboard
+     - 2,463
+     - +870.1 ps
+   * - Bank arbiter
+     - 313
+     - +963.3 ps
+   * - Top-level glue
+     - 128
+     - +1584.8 ps
+
+The worst path of the unit runs from the multiply controller's group
+counter through the scoreboard's hazard check into its pending bits.
+
 Verification
 ~~~~~~~~~~~~
 
