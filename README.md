@@ -103,7 +103,7 @@ the customer's requirements.
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.43 MAC per cycle per core, 71.4%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.28 of 8, 78.5%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 207,929 flop bits (small build: 92.5% of 80,217) | `make test-top` (`gating_barrier`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 208,743 flop bits (small build: 92.5% of 80,625) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
@@ -113,18 +113,22 @@ the customer's requirements.
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` at the slow corner before placement | no negative slack | 44,107 cells, worst +583.9 ps, measured before the WFI wake change | `make synth SYN_TOP=fm_core` |
-| `fm_vector` before placement | no negative slack | 333,189 cells, worst +310.3 ps slow corner, +1192.1 ps fast corner, measured with the register-file banks but before the lane clock gates, the odd write delays, the twelve-entry scoreboard and the load-store overlap | `make synth SYN_TOP=fm_vector` |
-| `fm_tcdm` at the slow corner before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps | `make synth SYN_TOP=fm_tcdm` |
+| `fm_core` before placement | no negative slack | 44,677 cells, worst +307.6 ps slow corner, +937.0 ps fast corner | `make synth SYN_TOP=fm_core` |
+| `fm_vector` before placement, hierarchy kept | no negative slack | 391,128 cells, worst +304.9 ps slow corner, +1311.3 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
+| `fm_tcdm` before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps slow corner, +950.4 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power`, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
 The synthesis rows read the RTL through the ASAP7 flow of `$FLOW_HOME` with
 the macros and the clock-gate cell, and time the unplaced netlist. Setup is
-counted at both corners. Hold is reported but not counted before clock tree
-synthesis, because input hold is left to the flow's repair. Layout
-(`make pnr`) has been completed only for a small arbiter so far.
+counted at both corners, clock-gate enables included. Hold is reported but
+not counted before clock tree synthesis, because input hold is left to the
+flow's repair. A run with the hierarchy kept (`SYN_HIERARCHICAL=1`, the
+default for `fm_cluster` and `fm_top`) first merges the front end's
+identical per-instance modules, so each distinct unit is synthesized once,
+and reports cells and worst setup slack per submodule. Layout (`make pnr`)
+has been completed only for a small arbiter so far.
 
 ## Known issues
 
@@ -144,6 +148,10 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
 - The GEMM compute loop reaches 71.4% of peak against 75% (`gemm_target`),
   after two attempts. The B loads, requantize, packing and accumulator
   clearing of each block do not fully overlap its 512 cycles of dot products.
+- The reference model starts shared memory at zero, while the shared-memory
+  SRAMs keep their power-up contents, which the specification leaves
+  undefined. A program that reads shared memory it never wrote therefore
+  fails as a plain data mismatch, and the harness does not name such reads.
 - Beside a 16-bit NLU stream, ALU and multiply instructions issue only every
   other cycle (16 of 32 cycles lost for sixteen LMUL 1 instructions), because
   each 16-bit NLU group writes one register-file bank in two consecutive
@@ -163,8 +171,12 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   need a new run. The flattened `fm_vector` run gives no cells by submodule.
   The netlist has not run a top-level test.
 - Input hold is left to the flow's repair after clock tree synthesis, which
-  has not been run on the real units. Before it, `fm_memtile` shows -18 ps of
-  hold into its reorder-buffer macro.
+  has not been run on the real units. Before it, `fm_memtile` shows -4.0 ps
+  of hold into its reorder-buffer macro (the 46 ps minimum input delay, the
+  fastest clock-to-q of the flop the flow maps to, against the macro's
+  50 ps hold). After clock tree synthesis the input delays stay on the
+  latency-free port edge, so input hold repair will pad about one insertion
+  delay more than needed.
 - Inside the vector unit the ALU controller with the mask unit and the
   reduction tree, the sequencer and the bank arbiter stay on the vector
   unit's clock, and the load-store unit is gated as a whole rather than per
