@@ -140,7 +140,7 @@ list in the README repeats every row that is not yet covered.
      - The product goes through the core's multiplier in execute, the
        compares are in the memory stage, the decision at write-back.
      - ``make synth`` timing of the core
-     - ``make synth SYN_TOP=fm_core`` meets 2500 ps before placement. Layout is open.
+     - ``make synth SYN_TOP=fm_core`` meets 2500 ps before placement, with +650.8 ps on the strided offset register at the slow corner. Layout is open.
    * - DR-12
      - The small build cannot reach the softmax cycle target.
      - minor
@@ -154,7 +154,7 @@ list in the README repeats every row that is not yet covered.
      - Each counter is clocked by its own unit's enable.
      - Gating measurement in ``make test`` (top ``gating_barrier``);
        ``make test-ebp`` (each counter against its own random enable)
-     - passes: ``make test-ebp``, and top ``gating_barrier`` with 96.9% of the large cluster's flop bits gated (small build 92.1%, reported only).
+     - passes: ``make test-ebp``, and top ``gating_barrier`` with 97.0% of the large cluster's flop bits gated (small build 92.5%, reported only).
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor
