@@ -167,29 +167,3 @@ proc fm_unit_of { full names patterns } {
   }
   return other
 }
-
-# Worst setup path at the slow corner once the paths from the block reset and
-# from top-level reset registers are set aside. Before placement the reset
-# nets are long buffer chains that hide every other path, so this shows the
-# worst data path beside them. It changes the constraints of the session, so
-# it runs after the verdict.
-proc fm_data_report { file } {
-  set_false_path -from [get_ports i_rst_n]
-  set resets [get_cells -quiet *rst_n_r*]
-  if { [llength $resets] > 0 } {
-    set_false_path -from $resets
-  }
-  set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
-    -endpoint_path_count 1 -sort_by_slack]
-  set negative [find_timing_paths -corner WC -path_delay max -group_path_count 100000 \
-    -endpoint_path_count 1 -slack_max 0]
-  set out [open $file a]
-  puts $out "data paths without reset"
-  if { [llength $ends] > 0 } {
-    set end [lindex $ends 0]
-    puts $out [format "  WC setup worst %9.1f ps  %s -> %s" [get_property $end slack] \
-      [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
-  }
-  puts $out "  WC setup negative endpoints [llength $negative]"
-  close $out
-}

@@ -13,4 +13,3 @@ if { [info exists ::env(FM_SYN_UNITS)] && $::env(FM_SYN_UNITS) ne "" } {
 set out [open $::env(REPORTS_DIR)/fm_synth_timing.rpt a]
 puts $out [expr {$failed == 0 ? "verdict: PASS" : "verdict: FAIL"}]
 close $out
-fm_data_report $::env(REPORTS_DIR)/fm_synth_timing.rpt
