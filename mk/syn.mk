@@ -61,13 +61,17 @@ syn-check:
 	@test -n "$(FLOW_HOME)" && test -f $(FLOW_HOME)/Makefile \
 		|| (echo "syn: FLOW_HOME does not point to OpenROAD-flow-scripts"; exit 1)
 
-# Yosys synthesis, then setup and hold at both corners on the unplaced netlist
+# Yosys synthesis, then setup and hold at both corners on the unplaced netlist,
+# and the worst data path once the reset paths are set aside
 synth: syn-check
 	@mkdir -p $(SYN_BUILD)
 	$(call syn_orfs,$(SYN_TOP),$(SYN_PARAMS)) synth
 	$(call syn_orfs,$(SYN_TOP),$(SYN_PARAMS)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
 		RUN_LOG_NAME_STEM=fm_synth_timing
+	$(call syn_orfs,$(SYN_TOP),$(SYN_PARAMS)) run RUN_SCRIPT=$(CURDIR)/syn/data_paths.tcl \
+		RUN_LOG_NAME_STEM=fm_synth_data_paths
 	@sed -n '/^summary/,$$p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_timing.rpt
+	@sed -n '1,3p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_data_paths.rpt
 	@grep -q '^verdict: PASS' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_timing.rpt
 
 # Full layout to a routed block with timing and DRC at both corners

@@ -1,0 +1,29 @@
+# Worst setup path at the slow corner with the paths from the reset set aside
+
+# Before placement the reset nets are long buffer chains that hide every other
+# path, so this separate session drops the paths from the block reset and from
+# top-level reset registers and lists the worst data path beside them.
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+set_false_path -from [get_ports i_rst_n]
+set resets [get_cells -quiet *rst_n_r*]
+if { [llength $resets] > 0 } {
+  set_false_path -from $resets
+}
+
+set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
+  -endpoint_path_count 1 -sort_by_slack]
+set negative [find_timing_paths -corner WC -path_delay max -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]
+
+set file $::env(REPORTS_DIR)/fm_synth_data_paths.rpt
+set out [open $file w]
+puts $out "data paths without reset"
+foreach end $ends {
+  puts $out [format "  WC setup worst %9.1f ps  %s -> %s" [get_property $end slack] \
+    [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
+}
+puts $out "  WC setup negative endpoints [llength $negative]"
+close $out
+report_checks -corner WC -path_delay max -group_path_count 1 -digits 1 >> $file
