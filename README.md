@@ -116,19 +116,22 @@ the customer's requirements.
 | `fm_core` before placement | no negative slack | 44,677 cells, worst +307.6 ps slow corner, +937.0 ps fast corner | `make synth SYN_TOP=fm_core` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 391,128 cells, worst +304.9 ps slow corner, +1311.3 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
 | `fm_tcdm` before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps slow corner, +950.4 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,053,388 cells and 134 macros, worst -1771.9 ps slow corner (from the block reset; -797.6 ps with the reset paths left out), +231.9 ps fast corner, missed | `make synth SYN_TOP=fm_cluster` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power`, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
 The synthesis rows read the RTL through the ASAP7 flow of `$FLOW_HOME` with
-the macros and the clock-gate cell, and time the unplaced netlist. Setup is
-counted at both corners, clock-gate enables included. Hold is reported but
-not counted before clock tree synthesis, because input hold is left to the
-flow's repair. A run with the hierarchy kept (`SYN_HIERARCHICAL=1`, the
-default for `fm_cluster` and `fm_top`) first merges the front end's
-identical per-instance modules, so each distinct unit is synthesized once,
-and reports cells and worst setup slack per submodule. Layout (`make pnr`)
-has been completed only for a small arbiter so far.
+the macros and the clock-gate cell, and time the unplaced netlist. Setup at
+the slow corner, clock-gate enables included, decides the verdict, and both
+corners are listed. Hold is reported but not counted before clock tree
+synthesis, because input hold is left to the flow's repair. The report ends
+with the worst data path once the paths from the reset are set aside. A run
+with the hierarchy kept (`SYN_HIERARCHICAL=1`, the default for `fm_cluster`
+and `fm_top`) first merges the front end's identical per-instance modules, so
+each distinct unit is synthesized once, and reports cells and worst setup
+slack per submodule. Layout (`make pnr`) has been completed only for a small
+arbiter so far.
 
 ## Known issues
 
@@ -162,14 +165,26 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   two access cycles, the shortest APB allows), so no APB access can find a
   command busy. The debug module's own testbench checks `cmderr` 1 with a
   slow hart.
-- `make synth SYN_TOP=fm_top` has not completed. Its only run was stopped in
-  Yosys after about 1.5 hours on a shared machine. `fm_cluster` has not been
-  timed, so there is no whole-design timing figure. `fm_vector` was timed
-  before its latest changes (lane clock gates, odd write delays, a
-  twelve-entry scoreboard with an age matrix, the mask word queue and the
-  load-store overlap), and the core before its boot-address change, so both
-  need a new run. The flattened `fm_vector` run gives no cells by submodule.
-  The netlist has not run a top-level test.
+- `fm_cluster` misses 400 MHz before placement after two attempts (the
+  second took the load-store unit's context from a register and the
+  cluster number from a register). Its worst slow-corner slack is
+  -1771.9 ps (-2297.7 ps in the first attempt), and 6,283 endpoints stay
+  negative with the reset paths left out. Two kinds of path fail. The
+  cluster reset is one register ANDed with the block reset, so it drives
+  every unit's reset logic, and the unplaced netlist buffers that net as
+  long chains. A register of its own per unit would fix it, at the cost
+  of entering reset one cycle later. The worst data path (-797.6 ps) runs
+  from one core's memory stage through its PMP and region check, the
+  shared memory's combinational arbitration, and another core's grant into
+  its stall and fetch buffer. Each unit meets its own port budget, but the
+  budgets do not add up across this request-and-grant handshake. A data
+  request that leaves a register after the PMP check, or a grant that does
+  not reach the stall in the same cycle, would fix it.
+- The whole design (`make synth SYN_TOP=fm_top`) has not been timed.
+  Timing one cluster's 2.05 million cells takes about 10 GB in OpenROAD, so
+  the four clusters of the large build do not fit a 24 GB machine.
+  `fm_cluster`, `fm_memtile` and `fm_router` are timed separately instead.
+  No synthesized netlist has run a top-level test.
 - Input hold is left to the flow's repair after clock tree synthesis, which
   has not been run on the real units. Before it, `fm_memtile` shows -4.0 ps
   of hold into its reorder-buffer macro (the 46 ps minimum input delay, the
