@@ -12,18 +12,18 @@ if { [llength $resets] > 0 } {
   set_false_path -from $resets
 }
 
-set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
-  -endpoint_path_count 1 -sort_by_slack]
-set negative [find_timing_paths -corner WC -path_delay max -group_path_count 100000 \
-  -endpoint_path_count 1 -slack_max 0]
-
+# Path ends are freed by the next search, so each is read out at once
 set file $::env(REPORTS_DIR)/fm_synth_data_paths.rpt
 set out [open $file w]
 puts $out "data paths without reset"
+set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
+  -endpoint_path_count 1 -sort_by_slack]
 foreach end $ends {
   puts $out [format "  WC setup worst %9.1f ps  %s -> %s" [get_property $end slack] \
     [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
 }
-puts $out "  WC setup negative endpoints [llength $negative]"
+set negative [llength [find_timing_paths -corner WC -path_delay max -group_path_count 100000 \
+  -endpoint_path_count 1 -slack_max 0]]
+puts $out "  WC setup negative endpoints $negative"
 close $out
 report_checks -corner WC -path_delay max -group_path_count 1 -digits 1 >> $file
