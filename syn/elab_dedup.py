@@ -49,6 +49,17 @@ def children(body, modules):
     return found
 
 
+def retyped(line, canonical):
+    """The line with a cell's submodule type replaced by the first module of its class."""
+    stripped = line.lstrip()
+    if stripped.startswith("cell "):
+        fields = stripped.split()
+        if fields[1] in canonical and canonical[fields[1]] != fields[1]:
+            fields[1] = canonical[fields[1]]
+            return line[:len(line) - len(stripped)] + " ".join(fields) + "\n"
+    return line
+
+
 def normalized(body, name, canonical):
     """The module text with its own name, its submodule types and its auto numbers replaced."""
     numbers = {}
@@ -58,14 +69,10 @@ def normalized(body, name, canonical):
 
     text = []
     for line in body:
-        stripped = line.lstrip()
-        if stripped.startswith("module "):
+        if line.lstrip().startswith("module "):
             line = "module <self>\n"
-        elif stripped.startswith("cell "):
-            fields = stripped.split()
-            if fields[1] in canonical:
-                fields[1] = canonical[fields[1]]
-                line = line[:len(line) - len(stripped)] + " ".join(fields) + "\n"
+        else:
+            line = retyped(line, canonical)
         text.append(AUTO_NUMBER.sub(renumber, line))
     return "".join(text)
 
@@ -104,14 +111,7 @@ def write_merged(handle, header, modules, order, canonical):
     for name in order:
         if canonical[name] != name:
             continue
-        for line in modules[name]:
-            stripped = line.lstrip()
-            if stripped.startswith("cell "):
-                fields = stripped.split()
-                if fields[1] in canonical and canonical[fields[1]] != fields[1]:
-                    fields[1] = canonical[fields[1]]
-                    line = line[:len(line) - len(stripped)] + " ".join(fields) + "\n"
-            handle.write(line)
+        handle.writelines(retyped(line, canonical) for line in modules[name])
 
 
 def main():
