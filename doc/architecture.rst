@@ -1612,7 +1612,9 @@ Cluster reset
 
 The NI runs on ``i_rst_n`` and sees the cluster reset on
 ``i_cluster_rst_n``, which must be the final cluster reset, including
-``o_reset_hold``. While it is low:
+``o_reset_hold``. ``fm_cluster`` feeds both from registers of their own
+(``ni_rst_n_r`` and ``ni_cluster_rst_n_r``). While the cluster reset is
+low:
 
 * no requester port accepts anything and no response is delivered,
 * a DMA write packet in progress is finished with poisoned flits,
@@ -1862,6 +1864,70 @@ running, long enough to reach every flop, before it gates them and accepts
 a Q-channel request. On the way out it enables the clocks a cycle before it
 releases the reset.
 
+Reset distribution
+~~~~~~~~~~~~~~~~~~
+
+A large-build cluster has about two million cells, and a single reset net
+across all of them is a buffer tree that no cycle can hold. So the cluster
+reset register (``cluster_rst_n_r`` in ``fm_cluster``) drives nothing but
+copies of itself, one per unit instance, and each copy drives the reset
+input of exactly one unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded from
+     - Drives
+   * - ``cluster_rst_n_r``
+     - ``ndmreset``, the power controller's request and the NI hold,
+       cleared by ``i_rst_n``
+     - the unit copies and the power controller's view of the reset
+   * - ``ni_cluster_rst_n_r``
+     - the same terms as ``cluster_rst_n_r``
+     - the NI's cluster side
+   * - ``ni_rst_n_r``
+     - ``i_rst_n``
+     - the NI's link side
+   * - ``g_unit_reset[u]`` (``unit_rst_n_r[u]``)
+     - ``cluster_rst_n_r``
+     - one of: core ``k``, its data-port router, vector unit ``k``, the
+       shared memory, the instruction cache, the DMA, the peripheral bus,
+       the EBP's cluster part
+
+Every unit therefore enters and leaves reset one cycle after the cluster
+reset register and two cycles after ``i_rst_n``, and all units of a cluster
+do so in the same cycle. The interface specification's reset section lists
+the cycles. Each register is written in an ``always_ff`` of its own with a
+``keep`` attribute, because Yosys otherwise merges registers with the same
+input back into one.
+
+Three details are easy to get wrong here:
+
+* The copies run on ``i_clk``, not on their unit's gated clock. The power
+  controller sees the AND of the unit copies as its cluster reset, so it
+  forces every enable on until the last copy has been released and counts
+  the reset cycles of a Q-channel stop from the copies. A copy on a gated
+  clock would stay low for good once its idle unit's enable dropped.
+* The NI gets a copy of ``cluster_rst_n_r`` itself rather than a unit copy.
+  Its reset hold must reach the register in the cycle after a reset starts,
+  or a two-cycle ``ndmreset`` with a remote load out releases the cluster for
+  one cycle and flips the epoch twice. ``fm_cluster`` asserts that no unit
+  copy rises while the hold is up.
+* The power controller and the EBP's always-on part (QACTIVE and the
+  doorbells) take ``i_rst_n`` directly. They hold a few dozen flops, and the
+  Q-channel outputs must read as reset from the second cycle of the block
+  reset.
+
+The skew cycles are safe because the NI and the units meet only at
+handshakes that are closed on the side in reset. In the first cycle of a
+reset the NI's cluster side stops taking requests and delivering responses
+while the units still run. In the last cycle the NI may offer shared-memory
+accesses while the shared memory is still in reset, and ``fm_tcdm`` holds
+every ready low while its reset is asserted. The routers, the memory tile,
+the APB block and the debug module stay on ``i_rst_n``, which fans out to
+about 200,000 cells at the top level.
+
 Clock gating
 ~~~~~~~~~~~~
 
@@ -1895,7 +1961,7 @@ enable drives one ``fm_clock_gate`` in ``fm_cluster``:
      - ``o_tcdm_clk_en``
 
 The NI, the EBP (except its activity counters), ``fm_power`` and the
-cluster reset register stay on ``i_clk``, and so does the router outside
+reset registers stay on ``i_clk``, and so does the router outside
 the cluster, which keeps its own gates and keeps returning credits while
 it is owed any (DR-6).
 

@@ -363,9 +363,10 @@ is not affected. A write that clears ``dmactive`` changes no other field.
 Run control
 ~~~~~~~~~~~
 
-A hart is unavailable while its cluster is in reset (stopped by its
-Q-channel, held by ``ndmreset``, or still in the reset hold of its network
-interface). Every hart reads as unavailable while ``ndmreset`` is set. An
+A hart is unavailable while its core is in reset (its cluster stopped by
+its Q-channel, held by ``ndmreset``, or still in the reset hold of its
+network interface), with the core's timing in the reset section. Every hart
+reads as unavailable while ``ndmreset`` is set. An
 unavailable hart reads as neither halted nor running. A hart that is
 neither unavailable nor halted reads as running, including a hart whose
 ``FETCH_EN`` bit is clear.
@@ -1844,6 +1845,86 @@ cluster leaves reset, each core whose ``FETCH_EN`` bit is set fetches from
 No port accepts a transfer while the logic behind it is in reset. The APB
 slave answers every access during the block reset with ``o_pready`` low.
 
+Reset timing
+~~~~~~~~~~~~
+
+The block reset and the cluster reset reach the logic through registers,
+so each part of the block enters and leaves reset a fixed number of cycles
+after its source. In the table, cycle 0 is the first cycle in which the
+source is asserted (``i_rst_n`` low or ``ndmreset`` set) and cycle E the
+first cycle in which it is deasserted again. A part is in reset in the
+cycles listed, which means that its registers take their reset values at
+the end of each of those cycles.
+
+.. list-table:: Reset cycles of each part
+   :header-rows: 1
+
+   * - Part
+     - Block reset
+     - ``ndmreset``
+   * - Routers, memory tile, APB block, debug module
+     - 0 to E-1
+     - not reset
+   * - Power controller (Q-channel), QACTIVE and doorbells of the event unit
+     - 0 to E-1
+     - not reset
+   * - Network interface, link side
+     - 1 to E
+     - not reset
+   * - Network interface, cluster side (the cluster reset)
+     - 1 to E
+     - 1 to E
+   * - Cores, vector units, shared memory, instruction cache, DMA,
+       peripheral bus, event unit registers (the unit resets)
+     - 2 to E+1
+     - 2 to E+1
+
+So the cluster reset trails its source by one cycle, and every unit reset
+trails the cluster reset by exactly one cycle, in both directions. All unit
+resets of a cluster are asserted and released in the same cycle. The
+cluster reset is held beyond E while the network interface waits for
+responses from before the reset, and the unit resets then follow it one
+cycle later. As an example, a three-cycle ``ndmreset`` set in cycles 0 to 2
+holds the cluster reset in cycles 1 to 3 and the unit resets in cycles 2 to
+4, and the cores fetch from ``BOOT_ADDR`` from cycle 5 on.
+
+A Q-channel stop asserts the cluster reset two cycles after the cycle in
+which the cluster decides to accept (the drain is complete and no deny
+cause is present), and the unit resets one cycle after that. The unit
+resets are held for four cycles with the clocks running, the clocks are then
+gated, and ``QACCEPTn`` falls one cycle later. On the way out, with X the
+first cycle in which ``QREQn`` is high again, the clocks are enabled from
+X+1, ``QACCEPTn`` rises in X+2, the cluster reset is released in X+3 and
+the unit resets in X+4.
+
+``i_rst_n`` must be held low for at least 16 cycles, as the port table
+says.
+
+In the cycles in which a cluster's parts disagree, its ports behave as
+follows:
+
+* Mesh requests from other clusters, the DMA and the system bus are answered
+  with an error response in every cycle in which the cluster reset is
+  asserted. In the cycle in which the cluster reset has been released and
+  the unit resets have not, a request is taken and served as usual. Its
+  shared-memory access is granted no earlier than the next cycle, when the
+  shared memory has left reset.
+* A hart is unavailable to the debug module exactly while its core's unit
+  reset is asserted, and while ``ndmreset`` is set. In the first cycle of a
+  cluster reset, the cores still run and answer the debug module, and that
+  cycle's effects are discarded with the rest of the core.
+* In the first cycle of a cluster reset, the network interface takes no
+  request from the cluster's own units and delivers no response to them.
+  The units run for that one cycle and are then reset.
+* During the block reset the network interface's link side is in reset one
+  cycle longer than its router. The router cannot send it a flit in that
+  cycle (cycle E), because no other router input carries one yet.
+* The Q-channel, QACTIVE, the interrupt lines, the APB slave and the AXI
+  port show their reset values from cycle 1 of the block reset to cycle E-1,
+  and ``o_pready`` is low in every cycle of the block reset. ``ndmreset``
+  and a Q-channel stop change none of them, apart from the Q-channel
+  handshake itself.
+
 Power
 -----
 
@@ -1888,8 +1969,8 @@ clock is gated.
      - Network interface, event unit, power controller, cluster reset
      - Always.
 
-Every enable is forced on while the cluster reset is asserted, because the
-reset is synchronous, except while the cluster is stopped.
+Every enable is forced on while any unit reset of the cluster is asserted,
+because the reset is synchronous, except while the cluster is stopped.
 
 When the last participant arrives at a barrier, the wait loads of the other
 participants complete two cycles later and each waiting core issues its next
@@ -1910,8 +1991,9 @@ posted store of any core, whatever its interrupt enables) that arrives
 during the drain turns the answer into a deny. A drain that has not
 finished after 4096 cycles is also denied.
 
-On accept the cluster reset is held for four cycles with the clocks
+On accept the unit resets are held for four cycles with the clocks
 running, the clocks are then gated, and ``QACCEPTn`` falls one cycle
 later. When ``QREQn`` rises again, ``QACCEPTn`` rises two cycles later, the
-clocks are enabled at least one cycle before the cluster reset is released,
-and each core whose ``FETCH_EN`` bit is set fetches from ``BOOT_ADDR``.
+clocks are enabled at least two cycles before the unit resets are released,
+and each core whose ``FETCH_EN`` bit is set fetches from ``BOOT_ADDR``. The
+reset timing section gives every cycle.

@@ -4,7 +4,8 @@
 // The shared-memory ports are numbered per core (scalar port, then one per
 // lane), then the four DMA ports, then the four network-interface ports.
 // Everything except the network interface, the event unit and the power
-// controller runs on a gated clock and sits on the cluster reset, which the
+// controller runs on a gated clock. Each unit takes the cluster reset from a
+// register of its own, one cycle behind the cluster reset register, which the
 // network interface holds until every response to a request from before a
 // reset has come back.
 module fm_cluster
@@ -66,22 +67,57 @@ module fm_cluster
   localparam int NI_PORT = DMA_PORT + 4;
   localparam int PORTS = NI_PORT + 4;
 
-  // Cluster reset
-  logic cluster_rst_req;
-  logic reset_hold;
-  logic cluster_rst_n_r;
-  logic cluster_rst_n;
+  // Unit reset registers
+  localparam int RESET_CORE = 0;
+  localparam int RESET_DEMUX = CORES;
+  localparam int RESET_VECTOR = 2 * CORES;
+  localparam int RESET_TCDM = 3 * CORES;
+  localparam int RESET_ICACHE = RESET_TCDM + 1;
+  localparam int RESET_DMA = RESET_TCDM + 2;
+  localparam int RESET_PERIPH = RESET_TCDM + 3;
+  localparam int RESET_EBP = RESET_TCDM + 4;
+  localparam int RESET_UNITS = RESET_TCDM + 5;
 
+  // Cluster reset
+  logic                   cluster_rst_req;
+  logic                   reset_hold;
+  logic                   cluster_rst_n_r;
+  logic                   ni_cluster_rst_n_r;
+  logic                   ni_rst_n_r;
+  logic [RESET_UNITS-1:0] unit_rst_n_r;
+  logic                   units_rst_n;
+
+  // The network interface gets a copy of the cluster reset register itself,
+  // because its reset hold must reach the register in the cycle after the
+  // reset starts. Every reset register is kept apart in synthesis, or the
+  // copies would be merged back into one net.
+  (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cluster_rst_n_r <= 1'b0;
     else cluster_rst_n_r <= !(i_ndmreset || cluster_rst_req || reset_hold);
   end
 
-  // The block reset goes straight through, so the cluster is in reset from
-  // the first edge of the block reset and not one cycle later
-  assign cluster_rst_n = cluster_rst_n_r && i_rst_n;
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ni_cluster_rst_n_r <= 1'b0;
+    else ni_cluster_rst_n_r <= !(i_ndmreset || cluster_rst_req || reset_hold);
+  end
 
-  assign o_debug_unavailable = {CORES{!cluster_rst_n}};
+  (* keep *)
+  always_ff @(posedge i_clk) ni_rst_n_r <= i_rst_n;
+
+  // Each unit is reset one cycle after the cluster reset register, from a
+  // register on the ungated clock. A copy on its unit's gated clock could
+  // miss the end of the reset once the enables are no longer forced.
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_unit_reset
+    (* keep *)
+    always_ff @(posedge i_clk) unit_rst_n_r[unit] <= cluster_rst_n_r;
+  end
+
+  // The power controller forces the enables while any unit is in reset
+  assign units_rst_n = (unit_rst_n_r == '1);
+
+  assign o_debug_unavailable = ~unit_rst_n_r[RESET_CORE+:CORES];
 
   // Cluster number
   // The number is a tie-off at the top, but it reaches every core and the
@@ -205,7 +241,7 @@ module fm_cluster
         .LANES     (LANES)
     ) u_core (
         .i_clk                 (core_clk[core]),
-        .i_rst_n               (cluster_rst_n),
+        .i_rst_n               (unit_rst_n_r[RESET_CORE+core]),
         .i_hart_id             (32'(cluster_id_r) * 32'(CORES) + 32'(core)),
         .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
@@ -265,7 +301,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_demux (
         .i_clk             (core_clk[core]),
-        .i_rst_n           (cluster_rst_n),
+        .i_rst_n           (unit_rst_n_r[RESET_DEMUX+core]),
         .i_cluster_id      (cluster_id_r),
         .i_core_id         (2'(core)),
         .i_req_valid       (dmem_valid),
@@ -301,7 +337,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_vector (
         .i_clk                 (vector_clk[core]),
-        .i_rst_n               (cluster_rst_n),
+        .i_rst_n               (unit_rst_n_r[RESET_VECTOR+core]),
         .i_test_en             (i_test_en),
         .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
@@ -351,14 +387,14 @@ module fm_cluster
 `ifndef SYNTHESIS
     // A gated core or vector unit has nothing arriving and nothing offered
     property p_core_gated_idle;
-      @(posedge i_clk) disable iff (!cluster_rst_n)
+      @(posedge i_clk) disable iff (!units_rst_n)
           !core_clk_en[core] |-> !core_event[core] && !fetch_valid[core] && !dmem_valid &&
           !vq_valid && !fetch_kill[core] && !fence_i[core];
     endproperty
     assert property (p_core_gated_idle);
 
     property p_vector_gated_idle;
-      @(posedge i_clk) disable iff (!cluster_rst_n)
+      @(posedge i_clk) disable iff (!units_rst_n)
           !vector_clk_en[core] |-> vector_idle[core] && !vq_valid &&
           (tcdm_rsp_valid[LANE_PORT+:LANES] == '0) && !vlsu_ni_rsp_valid[core];
     endproperty
@@ -374,7 +410,7 @@ module fm_cluster
       .HARTS     (CORES)
   ) u_tcdm (
       .i_clk      (tcdm_clk),
-      .i_rst_n    (cluster_rst_n),
+      .i_rst_n    (unit_rst_n_r[RESET_TCDM]),
       .i_req_valid(tcdm_req_valid),
       .i_req      (tcdm_req),
       .o_req_ready(tcdm_req_ready),
@@ -398,7 +434,7 @@ module fm_cluster
       .L2_BYTES(L2_BYTES)
   ) u_icache (
       .i_clk             (icache_clk),
-      .i_rst_n           (cluster_rst_n),
+      .i_rst_n           (unit_rst_n_r[RESET_ICACHE]),
       .i_fetch_valid     (fetch_valid),
       .i_fetch_addr      (fetch_addr),
       .o_fetch_ready     (fetch_ready),
@@ -435,7 +471,7 @@ module fm_cluster
       .CORES(CORES)
   ) u_periph (
       .i_clk          (periph_clk),
-      .i_rst_n        (cluster_rst_n),
+      .i_rst_n        (unit_rst_n_r[RESET_PERIPH]),
       .i_req_valid    (periph_req_valid),
       .i_req          (periph_req),
       .o_req_ready    (periph_req_ready),
@@ -476,7 +512,7 @@ module fm_cluster
       .L2_BYTES  (L2_BYTES)
   ) u_dma (
       .i_clk           (dma_clk),
-      .i_rst_n         (cluster_rst_n),
+      .i_rst_n         (unit_rst_n_r[RESET_DMA]),
       .i_cluster_id    (cluster_id_r),
       .i_reg_valid     (dma_reg_valid),
       .i_reg_req       (dma_reg_req),
@@ -501,7 +537,7 @@ module fm_cluster
       .o_busy          (dma_busy)
   );
 
-  // Network interface, on the block reset
+  // Network interface, always on
   logic ni_busy;
   logic ni_outstanding;
   logic ni_wake;
@@ -514,8 +550,8 @@ module fm_cluster
       .BANK_WORDS(BANK_WORDS)
   ) u_ni (
       .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_cluster_rst_n   (cluster_rst_n),
+      .i_rst_n           (ni_rst_n_r),
+      .i_cluster_rst_n   (ni_cluster_rst_n_r),
       .i_x               (i_x),
       .i_y               (i_y),
       .i_flit            (i_flit),
@@ -556,7 +592,9 @@ module fm_cluster
       .o_reset_hold      (reset_hold)
   );
 
-  // Event, barrier and power unit, on the ungated clock
+  // Event, barrier and power unit, on the ungated clock. QACTIVE and the
+  // doorbells take the block reset directly, so that they read as reset from
+  // the second cycle of the block reset as the Q-channel requires.
   logic [CORES-1:0] wait_pending;
   logic [CORES-1:0] wake_cause;
 
@@ -565,7 +603,7 @@ module fm_cluster
   ) u_ebp (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cluster_rst_n(cluster_rst_n),
+      .i_cluster_rst_n(unit_rst_n_r[RESET_EBP]),
       .i_test_en      (i_test_en),
       .i_cluster_id   (cluster_id_r),
       .i_reg_valid    (ebp_valid),
@@ -604,10 +642,13 @@ module fm_cluster
   assign icache_request = (fetch_valid != '0) || (fetch_kill != '0) || (fence_i != '0) ||
       icache_flush || refill_rsp_valid || (perf_icache_miss != '0) || (perf_l0_miss != '0);
   assign tcdm_request = (tcdm_req_valid != '0);
-  assign periph_request = (periph_req_valid != '0) || (perf_icache_miss != '0) ||
-      dma_reg_rsp_valid;
+  assign periph_request = (periph_req_valid != '0) || (perf_icache_miss != '0) || dma_reg_rsp_valid;
 
-  // Power controller: Q-channel, cluster reset and clock enables
+  // Power controller: Q-channel, cluster reset and clock enables. It sees
+  // the cluster reset as the units see it, so the enables stay forced until
+  // the last unit register has been released, and a stop counts its reset
+  // cycles from the unit registers. Its Q-channel outputs take the block
+  // reset directly.
   logic clocks_stopped;
 
   fm_power #(
@@ -615,7 +656,7 @@ module fm_cluster
   ) u_power (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_cluster_rst_n     (cluster_rst_n),
+      .i_cluster_rst_n     (units_rst_n),
       .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
       .i_core_waiting      (wait_pending),
@@ -691,32 +732,56 @@ module fm_cluster
 `ifndef SYNTHESIS
   // A gated shared unit has no work and nothing waiting at its inputs
   property p_dma_gated_idle;
-    @(posedge i_clk) disable iff (!cluster_rst_n) !dma_clk_en |-> !dma_busy && !dma_request;
+    @(posedge i_clk) disable iff (!units_rst_n) !dma_clk_en |-> !dma_busy && !dma_request;
   endproperty
   assert property (p_dma_gated_idle);
 
   property p_icache_gated_idle;
-    @(posedge i_clk) disable iff (!cluster_rst_n) !icache_clk_en |-> !icache_busy && !icache_request;
+    @(posedge i_clk) disable iff (!units_rst_n) !icache_clk_en |-> !icache_busy && !icache_request;
   endproperty
   assert property (p_icache_gated_idle);
 
   property p_tcdm_gated_idle;
-    @(posedge i_clk) disable iff (!cluster_rst_n) !tcdm_clk_en |-> !tcdm_busy && !tcdm_request;
+    @(posedge i_clk) disable iff (!units_rst_n) !tcdm_clk_en |-> !tcdm_busy && !tcdm_request;
   endproperty
   assert property (p_tcdm_gated_idle);
 
   property p_periph_gated_idle;
-    @(posedge i_clk) disable iff (!cluster_rst_n) !periph_clk_en |-> !periph_busy && !periph_request;
+    @(posedge i_clk) disable iff (!units_rst_n) !periph_clk_en |-> !periph_busy && !periph_request;
   endproperty
   assert property (p_periph_gated_idle);
 
-  // Enables are forced on through a cluster reset until the clocks stop
+  // Enables are forced on through a unit reset until the clocks stop
   property p_reset_clocked;
     @(posedge i_clk) disable iff (!i_rst_n)
-        !cluster_rst_n && !clocks_stopped |-> (core_clk_en == '1) && (vector_clk_en == '1) &&
+        !units_rst_n && !clocks_stopped |-> (core_clk_en == '1) && (vector_clk_en == '1) &&
         dma_clk_en && icache_clk_en && tcdm_clk_en && periph_clk_en;
   endproperty
   assert property (p_reset_clocked);
+
+  // Every unit register trails the cluster reset register by one cycle, and
+  // the network interface's copy never leaves it
+  for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_unit_reset_check
+    property p_unit_reset_trails;
+      @(posedge i_clk) disable iff (!i_rst_n) unit_rst_n_r[unit] == $past(
+          cluster_rst_n_r
+      );
+    endproperty
+    assert property (p_unit_reset_trails);
+
+    // No unit leaves reset while a response from before the reset is due
+    property p_unit_release_drained;
+      @(posedge i_clk) disable iff (!i_rst_n) $rose(
+          unit_rst_n_r[unit]
+      ) |-> !reset_hold;
+    endproperty
+    assert property (p_unit_release_drained);
+  end
+
+  property p_ni_reset_copy;
+    @(posedge i_clk) disable iff (!i_rst_n) ni_cluster_rst_n_r == cluster_rst_n_r;
+  endproperty
+  assert property (p_ni_reset_copy);
 `endif
 
 endmodule
