@@ -349,6 +349,64 @@ list in the README repeats every row that is not yet covered.
        ``vmul.vv`` and ``vadd.vv`` at LMUL 4, checked against the model
      - passes. The RTL already asked for R1 by the index group's word and
        for R3 by the data group's word, and the port rules now say so.
+   * - R-10
+     - With a register per unit loaded from the cluster reset register, a
+       cluster whose ``FETCH_EN`` bits are clear gets a three-cycle
+       ``ndmreset``. The enables are forced only while the cluster register
+       is low, so the idle units' clocks stop before their registers, if
+       they sit on the gated clocks, load the release. The shared memory
+       stays in reset, every remote and system bus access to it gets an
+       error, and its harts read as unavailable. A Q-channel restart fails
+       the same way.
+     - serious
+     - Every unit reset register runs on the ungated clock, and the power
+       controller sees the AND of the unit registers as its cluster reset,
+       so it forces the enables until the last unit register is released
+       and counts the reset cycles of a stop from them. ``fm_cluster``
+       asserts that each unit register equals the cluster register one
+       cycle earlier.
+     - top ``reset_idle_cluster`` (both builds): a cluster with
+       ``FETCH_EN`` clear after the block reset, after a Q-channel stop and
+       restart and after back-to-back ``ndmreset`` writes, each followed by
+       a system bus write and read of its shared memory and ``dmstatus`` of
+       every hart
+     - see the README for the run
+   * - R-11
+     - ``ndmreset`` of two cycles with a remote load out. If the NI's
+       cluster side took its reset from a unit register, its epoch would
+       flip one cycle late, the reset hold would reach the cluster register
+       one cycle after it had already risen, and the units would run for
+       one cycle between two resets. The epoch then flips back, the old
+       response counts against the new epoch, and the cluster stays in
+       reset for good.
+     - minor
+     - The NI's cluster side takes a copy of the cluster reset register
+       itself (same inputs, same cycle), so the hold arrives as it did with
+       one register. ``fm_cluster`` asserts that no unit register rises
+       while the hold is up.
+     - top ``reset_epoch``, ``reset_epoch_load``, ``reset_refill`` and
+       ``reset_ndmreset_traffic`` with the assertion on. The host cannot
+       make ``ndmreset`` shorter than three cycles, and there is no
+       cluster-level testbench to drive one or two.
+     - see the README for the run. The one- and two-cycle cases are not
+       tested.
+   * - R-12
+     - If the APB block took its reset from a register of its own, an
+       access phase in the first cycle of the block reset could complete,
+       and a write to ``FETCH_EN`` or ``BOOT_ADDR`` would be reported done
+       and then cleared.
+     - minor
+     - The APB block, the debug module, the routers and the memory tile
+       keep taking ``i_rst_n`` directly, so ``o_pready`` stays low from the
+       first cycle of the block reset.
+     - top ``block_reset`` (PREADY low from the second cycle of the reset
+       to its end, an APB access in the first cycle after it). The first
+       cycle of the reset is not probed.
+     - see the README for the run
+
+The per-unit reset registers were reviewed from a written proposal against
+the interface specification, the architecture and the RTL, and R-10 to R-12
+came out of that review.
 
 The register-file banks and the two memory instructions in flight were
 reviewed from the architecture and the interface specification without the

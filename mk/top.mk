@@ -23,7 +23,7 @@ TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector 
 	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic mesh_order mesh_dma mesh_drain reset_epoch \
 	reset_epoch_load mesh_drain_loads reset_ndmreset_dma
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
-	debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software counters_vector_stall counters_gated \
+	debug_ndmreset debug_stopped_cluster debug_qchannel_halted reset_idle_cluster counters_software counters_vector_stall counters_gated \
 	counters_abstract
 TOP_TESTS_GATING := gating_barrier barrier_release
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain

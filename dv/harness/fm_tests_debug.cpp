@@ -818,6 +818,48 @@ std::string test_debug_stopped_cluster(Sim &sim, const Options &options) {
   return format("cycles=%llu", static_cast<unsigned long long>(sim.env.cycle));
 }
 
+// A cluster whose cores have FETCH_EN clear is stopped and restarted through
+// its Q-channel, then given the shortest ndmreset the host can make. After
+// each, its harts must read as running and its shared memory must serve the
+// system bus at once, although no unit of the cluster has work to open its
+// clock.
+std::string test_reset_idle_cluster(Sim &sim, const Options &options) {
+  (void)options;
+  start(sim, 200000);
+  Debugger debugger(sim);
+  debugger.activate();
+  const unsigned cluster = kBuild.clusters - 1;
+  const uint32_t address = tcdm_base(cluster) + 0x80;
+  uint32_t data = 0x1D1E0000u;
+
+  auto check = [&](const char *after) {
+    ++data;
+    uint32_t value = 0;
+    if (debugger.sb_write(address, data)) throw TestFailure(format("a bus write to the cluster failed after %s", after));
+    if (debugger.sb_read(address, value)) throw TestFailure(format("a bus read of the cluster failed after %s", after));
+    if (value != data) {
+      throw TestFailure(format("a bus read after %s gave 0x%08x, expected 0x%08x", after, value, data));
+    }
+    for (unsigned k = 0; k < kBuild.cores; ++k) {
+      debugger.select(cluster * kBuild.cores + k);
+      const uint32_t status = debugger.status();
+      if (!(status & kAllRunning) || (status & (kAllUnavail | kAllHalted))) {
+        throw TestFailure(format("hart %u after %s: dmstatus 0x%08x", cluster * kBuild.cores + k, after, status));
+      }
+    }
+  };
+
+  sim.run(100);
+  check("the block reset");
+  if (qchannel_request(sim, cluster) != QState::kStopped) throw TestFailure("the idle cluster denied a stop");
+  qchannel_release(sim, cluster);
+  check("a Q-channel restart");
+  debugger.set_ndmreset(true);
+  debugger.set_ndmreset(false);
+  check("ndmreset");
+  return format("cycles=%llu", static_cast<unsigned long long>(sim.env.cycle));
+}
+
 // A halted hart makes the cluster deny a Q-channel request
 
 std::string test_debug_qchannel_halted(Sim &sim, const Options &options) {
@@ -1054,6 +1096,7 @@ const RegisterTests registered({
     {"debug_ndmreset", false, test_debug_ndmreset},
     {"debug_stopped_cluster", false, test_debug_stopped_cluster},
     {"debug_qchannel_halted", false, test_debug_qchannel_halted},
+    {"reset_idle_cluster", false, test_reset_idle_cluster},
     {"counters_software", false, test_counters_software},
     {"counters_vector_stall", false, test_counters_vector_stall},
     {"counters_gated", false, test_counters_gated},
