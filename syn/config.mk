@@ -17,20 +17,26 @@ export ADDER_MAP_FILE :=
 export SYNTH_MEMORY_MAX_BITS = $(FM_SYN_MEMORY_MAX_BITS)
 export SYNTH_HIERARCHICAL = $(FM_SYN_HIERARCHICAL)
 # A hierarchical run merges the front end's identical per-instance modules
-export SYNTH_CANONICALIZE_TCL = $(if $(filter 1,$(FM_SYN_HIERARCHICAL)),$(FM_SYN_DIR)/merge.tcl)
+export SYNTH_CANONICALIZE_TCL = $(if $(FM_SYN_BLOCKS),$(FM_SYN_DIR)/blocks.tcl,$(if \
+	$(filter 1,$(FM_SYN_HIERARCHICAL)),$(FM_SYN_DIR)/merge.tcl))
+
+# Blocks read as the timing model and abstract of their own run
+export SYNTH_BLACKBOXES = $(FM_SYN_BLOCKS)
 
 # Macros
 FM_MACROS = fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(FM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LEFS = $(foreach macro,$(FM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(FM_SYN_BLOCK_LEFS)
 export ADDITIONAL_LIBS = $(foreach macro,$(FM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # Corners
+# Block models are left out of the Yosys libraries, which would otherwise
+# replace the parameterized black box of the front end
 export CORNER = WC
 export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(FM_SYN_BLOCK_LIBS_WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS) $(FM_SYN_BLOCK_LIBS_BC)
 
 # Floorplan and placement
 export CORE_UTILIZATION = $(FM_SYN_UTILIZATION)

@@ -1,0 +1,30 @@
+# Synthesis hook of a top that reads blocks as timing models. Every instance
+# of a block must carry the parameters its model was built with. The timing
+# tool's netlist reader takes no parameters on an instance, so they are
+# dropped once checked.
+
+if { $::env(FM_SYN_HIERARCHICAL) } {
+  source $::env(FM_SYN_DIR)/merge.tcl
+}
+
+foreach block $::env(FM_SYN_BLOCKS) {
+  set expected $::env(FM_SYN_BLOCK_PARAMS_$block)
+  set instances [tee -q -s result.string select -list t:$block]
+  if { [llength $instances] == 0 } {
+    error "blocks: no instance of $block"
+  }
+  foreach path $instances {
+    set split [string first "/" $path]
+    set module [string range $path 0 [expr { $split - 1 }]]
+    set instance [string range $path [expr { $split + 1 }] end]
+    foreach {name value} $expected {
+      set actual [rtlil::get_param -uint $module $instance $name]
+      if { $actual != $value } {
+        error "blocks: $path has $name = $actual, its model was built with $value"
+      }
+    }
+  }
+  foreach {name value} $expected {
+    setparam -unset $name t:$block
+  }
+}
