@@ -1,7 +1,7 @@
 # Synthesis hook of a top that reads blocks as timing models. Every instance
 # of a block must carry the parameters its model was built with. The timing
-# tool's netlist reader takes no parameters on an instance, so they are
-# dropped once checked.
+# tool's netlist reader takes no parameters on an instance, so they are all
+# dropped once checked, the block's local parameters included.
 
 if { $::env(FM_SYN_HIERARCHICAL) } {
   source $::env(FM_SYN_DIR)/merge.tcl
@@ -24,7 +24,15 @@ foreach block $::env(FM_SYN_BLOCKS) {
       }
     }
   }
-  foreach {name value} $expected {
+
+  # Parameter names as the cells list them
+  set names {}
+  foreach line [split [tee -q -s result.string dump t:$block] "\n"] {
+    if { [regexp {^\s*parameter \\(\S+) } $line -> name] && $name ni $names } {
+      lappend names $name
+    }
+  }
+  foreach name $names {
     setparam -unset $name t:$block
   }
 }
