@@ -77,7 +77,8 @@ syn_orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
 syn_results = $(abspath $(SYN_BUILD)/orfs)/results/asap7/$(1)/$(call syn_variant,$(2))
 syn_reports = $(abspath $(SYN_BUILD)/orfs)/reports/asap7/$(1)/$(call syn_variant,$(2))
 
-# Source digest of a run, written before its front end reads the files
+# Source digest of a run, written before its front end reads the files, with
+# paths from the top of the repository
 syn_digest = $(call syn_results,$(1),$(2))/fm_sources.sha256
 
 .PHONY: synth synth-model pnr pnr-clean syn-check syn-blocks
@@ -91,7 +92,7 @@ syn-check:
 synth: syn-check syn-blocks
 	@mkdir -p $(SYN_BUILD) $(call syn_results,$(SYN_TOP),$(SYN_PARAMS))
 	rm -f $(addprefix $(call syn_results,$(SYN_TOP),$(SYN_PARAMS))/$(SYN_TOP),.lef _WC.lib _BC.lib)
-	sha256sum $(foreach list,$(call syn_files,$(SYN_TOP)),$(call syn_expand,$(list))) \
+	sha256sum $(patsubst $(CURDIR)/%,%,$(foreach list,$(call syn_files,$(SYN_TOP)),$(call syn_expand,$(list)))) \
 		> $(call syn_digest,$(SYN_TOP),$(SYN_PARAMS))
 	$(call syn_orfs,$(SYN_TOP),$(SYN_PARAMS)) synth
 	$(call syn_orfs,$(SYN_TOP),$(SYN_PARAMS)) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
