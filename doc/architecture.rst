@@ -1612,8 +1612,8 @@ Cluster reset
 
 The NI runs on ``i_rst_n`` and sees the cluster reset on
 ``i_cluster_rst_n``, which must be the final cluster reset, including
-``o_reset_hold``. ``fm_cluster`` feeds both from registers of their own
-(``ni_rst_n_r`` and ``ni_cluster_rst_n_r``). While the cluster reset is
+``o_reset_hold``. ``fm_cluster`` feeds the second from a copy of the
+cluster reset register (``ni_cluster_rst_n_r``). While the cluster reset is
 low:
 
 * no requester port accepts anything and no response is delivered,
@@ -1886,18 +1886,20 @@ input of exactly one unit:
    * - ``ni_cluster_rst_n_r``
      - the same terms as ``cluster_rst_n_r``
      - the NI's cluster side
-   * - ``ni_rst_n_r``
-     - ``i_rst_n``
-     - the NI's link side
    * - ``g_unit_reset[u]`` (``unit_rst_n_r[u]``)
      - ``cluster_rst_n_r``
-     - one of: core ``k``, its data-port router, vector unit ``k``, the
-       shared memory, the instruction cache, the DMA, the peripheral bus,
-       the EBP's cluster part
+     - ANDed with ``i_rst_n``, one of: core ``k``, its data-port router,
+       vector unit ``k``, the shared memory, the instruction cache, the DMA,
+       the peripheral bus, the EBP's cluster part
 
 Every unit therefore enters and leaves reset one cycle after the cluster
-reset register and two cycles after ``i_rst_n``, and all units of a cluster
-do so in the same cycle. The interface specification's reset section lists
+reset register and two cycles after ``i_rst_n`` is released, and all units
+of a cluster do so in the same cycle. The AND with ``i_rst_n`` puts the
+units into reset in the first cycle of a block reset. Without it a unit
+would run for two cycles from its power-up state before the registers had
+loaded, which the random-state tests catch at once in the units'
+assertions. ``i_rst_n`` then drives one gate per unit, and each gate's
+output drives one unit. The interface specification's reset section lists
 the cycles. Each register is written in an ``always_ff`` of its own with a
 ``keep`` attribute, because Yosys otherwise merges registers with the same
 input back into one.
@@ -1914,10 +1916,10 @@ Three details are easy to get wrong here:
   or a two-cycle ``ndmreset`` with a remote load out releases the cluster for
   one cycle and flips the epoch twice. ``fm_cluster`` asserts that no unit
   copy rises while the hold is up.
-* The power controller and the EBP's always-on part (QACTIVE and the
-  doorbells) take ``i_rst_n`` directly. They hold a few dozen flops, and the
+* The NI, the power controller and the EBP's always-on part (QACTIVE and
+  the doorbells) take ``i_rst_n`` directly, as the routers do. The
   Q-channel outputs must read as reset from the second cycle of the block
-  reset.
+  reset, and the NI must not run on while its router is in reset.
 
 The skew cycles are safe because the NI and the units meet only at
 handshakes that are closed on the side in reset. In the first cycle of a

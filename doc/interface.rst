@@ -1862,31 +1862,29 @@ the end of each of those cycles.
    * - Part
      - Block reset
      - ``ndmreset``
-   * - Routers, memory tile, APB block, debug module
+   * - Routers, memory tile, APB block, debug module, power controller
+       (Q-channel), QACTIVE and doorbells of the event unit, network
+       interface
      - 0 to E-1
      - not reset
-   * - Power controller (Q-channel), QACTIVE and doorbells of the event unit
-     - 0 to E-1
-     - not reset
-   * - Network interface, link side
-     - 1 to E
-     - not reset
-   * - Network interface, cluster side (the cluster reset)
+   * - Cluster reset, as the network interface's cluster side sees it
      - 1 to E
      - 1 to E
    * - Cores, vector units, shared memory, instruction cache, DMA,
        peripheral bus, event unit registers (the unit resets)
-     - 2 to E+1
+     - 0 to E+1
      - 2 to E+1
 
 So the cluster reset trails its source by one cycle, and every unit reset
-trails the cluster reset by exactly one cycle, in both directions. All unit
+trails the cluster reset by exactly one cycle. The one exception is the
+start of a block reset, which reaches the units in its first cycle. All unit
 resets of a cluster are asserted and released in the same cycle. The
 cluster reset is held beyond E while the network interface waits for
 responses from before the reset, and the unit resets then follow it one
 cycle later. As an example, a three-cycle ``ndmreset`` set in cycles 0 to 2
 holds the cluster reset in cycles 1 to 3 and the unit resets in cycles 2 to
-4, and the cores fetch from ``BOOT_ADDR`` from cycle 5 on.
+4, and the cores fetch from ``BOOT_ADDR`` from cycle 5 on. After a block
+reset that ends in cycle E, the cores fetch from cycle E+2 on.
 
 A Q-channel stop asserts the cluster reset two cycles after the cycle in
 which the cluster decides to accept (the drain is complete and no deny
@@ -1913,12 +1911,9 @@ follows:
   reset is asserted, and while ``ndmreset`` is set. In the first cycle of a
   cluster reset, the cores still run and answer the debug module, and that
   cycle's effects are discarded with the rest of the core.
-* In the first cycle of a cluster reset, the network interface takes no
-  request from the cluster's own units and delivers no response to them.
-  The units run for that one cycle and are then reset.
-* During the block reset the network interface's link side is in reset one
-  cycle longer than its router. The router cannot send it a flit in that
-  cycle (cycle E), because no other router input carries one yet.
+* In the first cycle of an ``ndmreset`` or a Q-channel stop, the network
+  interface takes no request from the cluster's own units and delivers no
+  response to them. The units run for that one cycle and are then reset.
 * The Q-channel, QACTIVE, the interrupt lines, the APB slave and the AXI
   port show their reset values from cycle 1 of the block reset to cycle E-1,
   and ``o_pready`` is low in every cycle of the block reset. ``ndmreset``

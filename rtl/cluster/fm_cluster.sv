@@ -83,14 +83,15 @@ module fm_cluster
   logic                   reset_hold;
   logic                   cluster_rst_n_r;
   logic                   ni_cluster_rst_n_r;
-  logic                   ni_rst_n_r;
   logic [RESET_UNITS-1:0] unit_rst_n_r;
+  logic [RESET_UNITS-1:0] unit_rst_n;
   logic                   units_rst_n;
 
   // The network interface gets a copy of the cluster reset register itself,
   // because its reset hold must reach the register in the cycle after the
   // reset starts. Every reset register is kept apart in synthesis, or the
-  // copies would be merged back into one net.
+  // copies would be merged back into one net. The network interface's own
+  // flops take the block reset directly.
   (* keep *)
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cluster_rst_n_r <= 1'b0;
@@ -103,21 +104,23 @@ module fm_cluster
     else ni_cluster_rst_n_r <= !(i_ndmreset || cluster_rst_req || reset_hold);
   end
 
-  (* keep *)
-  always_ff @(posedge i_clk) ni_rst_n_r <= i_rst_n;
-
-  // Each unit is reset one cycle after the cluster reset register, from a
+  // Each unit is released one cycle after the cluster reset register, from a
   // register on the ungated clock. A copy on its unit's gated clock could
-  // miss the end of the reset once the enables are no longer forced.
+  // miss the end of the reset once the enables are no longer forced. The
+  // block reset input also enters each unit's reset through one gate, so
+  // that no unit runs from its power-up state before the registers have
+  // loaded.
   for (genvar unit = 0; unit < RESET_UNITS; unit++) begin : g_unit_reset
     (* keep *)
     always_ff @(posedge i_clk) unit_rst_n_r[unit] <= cluster_rst_n_r;
+
+    assign unit_rst_n[unit] = unit_rst_n_r[unit] && i_rst_n;
   end
 
   // The power controller forces the enables while any unit is in reset
-  assign units_rst_n = (unit_rst_n_r == '1);
+  assign units_rst_n = (unit_rst_n == '1);
 
-  assign o_debug_unavailable = ~unit_rst_n_r[RESET_CORE+:CORES];
+  assign o_debug_unavailable = ~unit_rst_n[RESET_CORE+:CORES];
 
   // Cluster number
   // The number is a tie-off at the top, but it reaches every core and the
@@ -241,7 +244,7 @@ module fm_cluster
         .LANES     (LANES)
     ) u_core (
         .i_clk                 (core_clk[core]),
-        .i_rst_n               (unit_rst_n_r[RESET_CORE+core]),
+        .i_rst_n               (unit_rst_n[RESET_CORE+core]),
         .i_hart_id             (32'(cluster_id_r) * 32'(CORES) + 32'(core)),
         .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
@@ -301,7 +304,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_demux (
         .i_clk             (core_clk[core]),
-        .i_rst_n           (unit_rst_n_r[RESET_DEMUX+core]),
+        .i_rst_n           (unit_rst_n[RESET_DEMUX+core]),
         .i_cluster_id      (cluster_id_r),
         .i_core_id         (2'(core)),
         .i_req_valid       (dmem_valid),
@@ -337,7 +340,7 @@ module fm_cluster
         .L2_BYTES  (L2_BYTES)
     ) u_vector (
         .i_clk                 (vector_clk[core]),
-        .i_rst_n               (unit_rst_n_r[RESET_VECTOR+core]),
+        .i_rst_n               (unit_rst_n[RESET_VECTOR+core]),
         .i_test_en             (i_test_en),
         .i_cluster_id          (cluster_id_r),
         .i_core_id             (2'(core)),
@@ -410,7 +413,7 @@ module fm_cluster
       .HARTS     (CORES)
   ) u_tcdm (
       .i_clk      (tcdm_clk),
-      .i_rst_n    (unit_rst_n_r[RESET_TCDM]),
+      .i_rst_n    (unit_rst_n[RESET_TCDM]),
       .i_req_valid(tcdm_req_valid),
       .i_req      (tcdm_req),
       .o_req_ready(tcdm_req_ready),
@@ -434,7 +437,7 @@ module fm_cluster
       .L2_BYTES(L2_BYTES)
   ) u_icache (
       .i_clk             (icache_clk),
-      .i_rst_n           (unit_rst_n_r[RESET_ICACHE]),
+      .i_rst_n           (unit_rst_n[RESET_ICACHE]),
       .i_fetch_valid     (fetch_valid),
       .i_fetch_addr      (fetch_addr),
       .o_fetch_ready     (fetch_ready),
@@ -471,7 +474,7 @@ module fm_cluster
       .CORES(CORES)
   ) u_periph (
       .i_clk          (periph_clk),
-      .i_rst_n        (unit_rst_n_r[RESET_PERIPH]),
+      .i_rst_n        (unit_rst_n[RESET_PERIPH]),
       .i_req_valid    (periph_req_valid),
       .i_req          (periph_req),
       .o_req_ready    (periph_req_ready),
@@ -512,7 +515,7 @@ module fm_cluster
       .L2_BYTES  (L2_BYTES)
   ) u_dma (
       .i_clk           (dma_clk),
-      .i_rst_n         (unit_rst_n_r[RESET_DMA]),
+      .i_rst_n         (unit_rst_n[RESET_DMA]),
       .i_cluster_id    (cluster_id_r),
       .i_reg_valid     (dma_reg_valid),
       .i_reg_req       (dma_reg_req),
@@ -550,7 +553,7 @@ module fm_cluster
       .BANK_WORDS(BANK_WORDS)
   ) u_ni (
       .i_clk             (i_clk),
-      .i_rst_n           (ni_rst_n_r),
+      .i_rst_n           (i_rst_n),
       .i_cluster_rst_n   (ni_cluster_rst_n_r),
       .i_x               (i_x),
       .i_y               (i_y),
@@ -603,7 +606,7 @@ module fm_cluster
   ) u_ebp (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_cluster_rst_n(unit_rst_n_r[RESET_EBP]),
+      .i_cluster_rst_n(unit_rst_n[RESET_EBP]),
       .i_test_en      (i_test_en),
       .i_cluster_id   (cluster_id_r),
       .i_reg_valid    (ebp_valid),
