@@ -102,7 +102,7 @@ synth: syn-check syn-blocks
 		RUN_LOG_NAME_STEM=fm_synth_data_paths
 	$(if $(filter $(SYN_TOP),$(syn_models)),$(MAKE) --no-print-directory synth-model)
 	@sed -n '/^summary/,$$p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_timing.rpt
-	@sed -n '1,3p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_data_paths.rpt
+	@sed -n '1,6p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_data_paths.rpt
 	@grep -q '^verdict: PASS' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_timing.rpt
 
 # Timing models and abstract of a synthesized block, for the tops that read it

@@ -6,15 +6,33 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-set_false_path -from [get_ports i_rst_n]
 set resets [get_cells -quiet *rst_n_r*]
+set file $::env(REPORTS_DIR)/fm_synth_data_paths.rpt
+set out [open $file w]
+
+# The paths set aside, so that their figure stays in the report. Path ends
+# are freed by the next search, so each is read out at once.
+puts $out "reset paths"
+foreach {name from} [list "i_rst_n" [get_ports i_rst_n] "reset registers" $resets] {
+  set ends {}
+  if { [llength $from] > 0 } {
+    set ends [find_timing_paths -from $from -corner WC -path_delay max -group_path_count 1 \
+      -endpoint_path_count 1 -sort_by_slack]
+  }
+  if { [llength $ends] == 0 } {
+    puts $out [format "  WC setup from %s: no paths" $name]
+    continue
+  }
+  set end [lindex $ends 0]
+  puts $out [format "  WC setup from %s worst %9.1f ps  %s -> %s" $name [get_property $end slack] \
+    [get_full_name [get_property $end startpoint]] [get_full_name [get_property $end endpoint]]]
+}
+
+set_false_path -from [get_ports i_rst_n]
 if { [llength $resets] > 0 } {
   set_false_path -from $resets
 }
 
-# Path ends are freed by the next search, so each is read out at once
-set file $::env(REPORTS_DIR)/fm_synth_data_paths.rpt
-set out [open $file w]
 puts $out "data paths without reset"
 set ends [find_timing_paths -corner WC -path_delay max -group_path_count 1 \
   -endpoint_path_count 1 -sort_by_slack]
