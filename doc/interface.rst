@@ -1909,7 +1909,7 @@ follows:
   shared memory has left reset.
 * A hart is unavailable to the debug module exactly while its core's unit
   reset is asserted, and while ``ndmreset`` is set. In the first cycle of a
-  cluster reset, the cores still run and answer the debug module, and that
+  Q-channel stop, the cores still run and answer the debug module, and that
   cycle's effects are discarded with the rest of the core.
 * In the first cycle of an ``ndmreset`` or a Q-channel stop, the network
   interface takes no request from the cluster's own units and delivers no
