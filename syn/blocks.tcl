@@ -39,5 +39,5 @@ foreach block $::env(FM_SYN_BLOCKS) {
   # A hierarchical run weighs each module by its gates before it decides
   # what to keep, and a black box has to state its own. Only the top holds
   # the block, and the top is always kept, so no weight is needed.
-  setattr -mod -set gate_cost_equivalent 0 $block
+  setattr -mod -set gate_cost_equivalent 0 =$block
 }
