@@ -87,6 +87,8 @@ top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor
 	fm_dv_power_bind.sv)
 # The debug module's port monitor rides with the power monitors, which every build has
 top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv
+# So do the cycle profile monitors of the kernels
+top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monitor.sv fm_dv_profile_bind.sv)
 
 .PHONY: test-top test-top-large test-top-small top-harness
 

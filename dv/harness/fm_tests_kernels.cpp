@@ -1,12 +1,98 @@
 // Top-level kernels: softmax and GEMM
 #include "fm_test_util.h"
 
+#include "verilated.h"
+
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <cstdint>
+#include <cstdio>
 
 namespace fmh {
 
 namespace {
+
+// Cycle profile
+
+// What fm_dv_core_monitor and fm_dv_vector_monitor report, added up per hart
+// over windows that the hart's reads of mcycle delimit. Window w runs from
+// the w-th read to the next one.
+constexpr unsigned kClasses = 8;
+constexpr unsigned kWindows = 16;
+constexpr unsigned kPipes = 4;
+
+struct ProfileCounts {
+  std::array<uint64_t, kClasses> core{};
+  std::array<std::array<uint64_t, kClasses>, kPipes> pipe{};
+  std::array<uint64_t, kClasses> sequencer{};
+  uint64_t conflict_lanes = 0;
+  uint64_t vector_cycles = 0;
+  uint64_t core_cycles = 0;
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+struct Profile {
+  const uint64_t *cycle = nullptr;
+  bool armed = false;
+  std::vector<unsigned> window;
+  std::vector<std::array<ProfileCounts, kWindows>> harts;
+
+  // +profile_trace=HART,WINDOW prints every cycle of that window
+  unsigned trace_hart = ~0u;
+  unsigned trace_window = 0;
+
+  void arm(const uint64_t *clock) {
+    cycle = clock;
+    armed = true;
+    window.assign(kBuild.clusters * kBuild.cores, 0);
+    harts.assign(kBuild.clusters * kBuild.cores, {});
+    const std::string match = Verilated::threadContextp()->commandArgsPlusMatch("profile_trace=");
+    if (!match.empty()) std::sscanf(match.c_str(), "+profile_trace=%u,%u", &trace_hart, &trace_window);
+  }
+
+  bool tracing(unsigned hart) const { return hart == trace_hart && window[hart] == trace_window; }
+
+  ProfileCounts &counts(unsigned hart) { return harts[hart][window[hart]]; }
+};
+
+Profile &profile() {
+  static Profile record;
+  return record;
+}
+
+const char *const kCoreClasses[kClasses] = {"issue",  "fetch",  "operand", "queue-full", "vector-result",
+                                            "memory", "wb-wait", "other"};
+const char *const kPipeClasses[kClasses] = {"busy", "raw", "waw", "war", "bank-rule", "tcdm", "hold", "empty"};
+const char *const kSequencerClasses[kClasses] = {"dispatch", "full-alu", "full-mul", "full-nlu",
+                                                 "full-lsu", "sb-full",  "store-wait", "empty"};
+const char *const kPipeNames[kPipes] = {"alu", "mul", "nlu", "lsu"};
+
+// Prints window w of one hart, divided into parts of equal length (the blocks of a kernel)
+void print_profile(const std::string &title, unsigned hart, unsigned w, unsigned parts) {
+  const ProfileCounts &counts = profile().harts[hart][w];
+  const uint64_t length = counts.end - counts.start;
+  const double share = 1.0 / parts;
+  std::printf("profile %s: hart %u, %llu cycles, %u part%s, cycles per part\n", title.c_str(), hart,
+              static_cast<unsigned long long>(length), parts, parts == 1 ? "" : "s");
+  std::string line = "profile   core";
+  for (unsigned c = 0; c < kClasses; ++c) line += format(" %s=%.1f", kCoreClasses[c], counts.core[c] * share);
+  line += format(" gated=%.1f", (length - std::min(length, counts.core_cycles)) * share);
+  std::printf("%s\n", line.c_str());
+  line = "profile   sequencer";
+  for (unsigned c = 0; c < kClasses; ++c) {
+    line += format(" %s=%.1f", kSequencerClasses[c], counts.sequencer[c] * share);
+  }
+  line += format(" gated=%.1f", (length - std::min(length, counts.vector_cycles)) * share);
+  std::printf("%s\n", line.c_str());
+  for (unsigned p = 0; p < kPipes; ++p) {
+    line = format("profile   %s", kPipeNames[p]);
+    for (unsigned c = 0; c < kClasses; ++c) line += format(" %s=%.1f", kPipeClasses[c], counts.pipe[p][c] * share);
+    std::printf("%s\n", line.c_str());
+  }
+  std::printf("profile   tcdm waiting lane-cycles=%.1f\n", counts.conflict_lanes * share);
+}
 
 constexpr double kSoftmaxBound = 1.0 / 128;
 constexpr unsigned kSoftmaxTarget = 256;
@@ -60,6 +146,7 @@ double softmax_error(const std::vector<int16_t> &row, const uint16_t *output, un
 
 std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
   start(sim, 600000);
+  profile().arm(&sim.env.cycle);
   ProgramRun run(sim, program_path(options, "top/softmax"));
   std::vector<std::vector<int16_t>> rows;
   for (unsigned r = 0; r < kSoftmaxRows; ++r) {
@@ -100,6 +187,7 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
   sim.dram.read(run.program.symbol("softmax_cycles"), cycles, sizeof(cycles));
   const uint32_t cold = cycles[1] - cycles[0];
   const uint32_t warm = cycles[3] - cycles[2];
+  print_profile("softmax warm row", 0, 3, 1);
   if (target && warm > kSoftmaxTarget) {
     throw TestFailure(format("the warm row took %u cycles from first load to last store, target %u (cold row %u)",
                              warm, kSoftmaxTarget, cold));
@@ -122,6 +210,7 @@ int8_t requantize(int32_t accumulator, int32_t scale, uint32_t shift) {
 
 std::string test_gemm(Sim &sim, const Options &options, bool target) {
   start(sim, 1500000);
+  profile().arm(&sim.env.cycle);
   ProgramRun run(sim, program_path(options, "top/gemm"));
 
   // A row-major, B packed four k to a word so that a row of words is unit stride
@@ -150,9 +239,17 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   const double macs = static_cast<double>(kDim) * kDim * kDim / kBuild.cores;
   const double peak = 4.0 * kBuild.lanes;
   uint32_t compute = 0;
+  unsigned slowest = 0;
   for (unsigned core = 0; core < kBuild.cores; ++core) {
-    compute = std::max(compute, cycles[4 * core + 2] - cycles[4 * core + 1]);
+    if (cycles[4 * core + 2] - cycles[4 * core + 1] > compute) {
+      compute = cycles[4 * core + 2] - cycles[4 * core + 1];
+      slowest = core;
+    }
   }
+
+  // Blocks of eight rows by one LMUL 2 group of 32-bit columns
+  const unsigned blocks = (kDim / kBuild.cores / 8) * (kDim / (4 * kBuild.lanes));
+  print_profile("gemm compute loop of the slowest core", slowest, 2, blocks);
   const uint32_t kernel = cycles[3] - cycles[0];
   const double compute_rate = macs / compute;
   const double kernel_rate = macs / kernel;
@@ -202,3 +299,41 @@ const RegisterTests registered({
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" {
+
+void fm_dv_core_cycle(unsigned hart, unsigned state, unsigned char mark) {
+  fmh::Profile &record = fmh::profile();
+  if (!record.armed || hart >= record.window.size()) return;
+  fmh::ProfileCounts &counts = record.counts(hart);
+  if (record.tracing(hart)) {
+    std::printf("trace %llu core %s\n", static_cast<unsigned long long>(*record.cycle),
+                fmh::kCoreClasses[state % fmh::kClasses]);
+  }
+  ++counts.core[state % fmh::kClasses];
+  ++counts.core_cycles;
+  if (mark && record.window[hart] + 1 < fmh::kWindows) {
+    counts.end = *record.cycle;
+    ++record.window[hart];
+    record.counts(hart).start = *record.cycle;
+  }
+}
+
+void fm_dv_vector_cycle(unsigned hart, unsigned pipes, unsigned sequencer, unsigned conflicts) {
+  fmh::Profile &record = fmh::profile();
+  if (!record.armed || hart >= record.window.size()) return;
+  fmh::ProfileCounts &counts = record.counts(hart);
+  if (record.tracing(hart)) {
+    std::string line = fmh::format("trace %llu sequencer %s", static_cast<unsigned long long>(*record.cycle),
+                                   fmh::kSequencerClasses[sequencer % fmh::kClasses]);
+    for (unsigned p = 0; p < fmh::kPipes; ++p) {
+      line += fmh::format(" %s %s", fmh::kPipeNames[p], fmh::kPipeClasses[(pipes >> (3 * p)) % fmh::kClasses]);
+    }
+    std::printf("%s\n", line.c_str());
+  }
+  for (unsigned p = 0; p < fmh::kPipes; ++p) ++counts.pipe[p][(pipes >> (3 * p)) % fmh::kClasses];
+  ++counts.sequencer[sequencer % fmh::kClasses];
+  counts.conflict_lanes += conflicts;
+  ++counts.vector_cycles;
+}
+}
