@@ -247,8 +247,8 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
     }
   }
 
-  // Blocks of eight rows by one LMUL 2 group of 32-bit columns
-  const unsigned blocks = (kDim / kBuild.cores / 8) * (kDim / (4 * kBuild.lanes));
+  // Blocks of four rows by one LMUL 4 group of 32-bit columns
+  const unsigned blocks = (kDim / kBuild.cores / 4) * (kDim / (8 * kBuild.lanes));
   print_profile("gemm compute loop of the slowest core", slowest, 2, blocks);
   const uint32_t kernel = cycles[3] - cycles[0];
   const double compute_rate = macs / compute;
