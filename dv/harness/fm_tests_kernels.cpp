@@ -97,7 +97,6 @@ void print_profile(const std::string &title, unsigned hart, unsigned w, unsigned
 constexpr double kSoftmaxBound = 1.0 / 128;
 constexpr unsigned kSoftmaxTarget = 256;
 constexpr unsigned kRow = 256;
-constexpr unsigned kSoftmaxRows = 2;
 
 // Softmax
 
@@ -144,19 +143,23 @@ double softmax_error(const std::vector<int16_t> &row, const uint16_t *output, un
   return worst;
 }
 
+// Core 0 runs one pair of rows alone, then every core runs a pair of its own
+// at the same time. The first row of a pair is cold, the second warm.
 std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
-  start(sim, 600000);
+  start(sim, 900000);
   profile().arm(&sim.env.cycle);
   ProgramRun run(sim, program_path(options, "top/softmax"));
+  const unsigned pairs = 1 + kBuild.cores;
+  const unsigned row_count = 2 * pairs;
   std::vector<std::vector<int16_t>> rows;
-  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+  for (unsigned r = 0; r < row_count; ++r) {
     rows.push_back(make_row(kind, sim.env.random));
     run.preload(run.program.symbol("softmax_input") + r * kRow * 2, rows.back().data(), kRow * 2);
   }
   sim.irq.allowed = 1;
-  run.boot(1, 1);
+  run.boot(cluster_harts(0), 1);
 
-  run.finish_passed(500000);
+  run.finish_passed(800000);
   run.compare("softmax_output", "softmax_output_end");
 
   // The line comes up with HOST_IRQ and goes down once the host clears it
@@ -169,7 +172,7 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
 
   // float64 reference
   double worst = 0.0;
-  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+  for (unsigned r = 0; r < row_count; ++r) {
     std::vector<uint16_t> output(kRow);
     sim.dram.read(run.program.symbol("softmax_output") + r * kRow * 2, output.data(), kRow * 2);
     unsigned index = 0;
@@ -182,17 +185,44 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
     worst = std::max(worst, error);
   }
 
-  // The figure is the warm row, the cold one is reported beside it
-  uint32_t cycles[2 * kSoftmaxRows];
-  sim.dram.read(run.program.symbol("softmax_cycles"), cycles, sizeof(cycles));
-  const uint32_t cold = cycles[1] - cycles[0];
-  const uint32_t warm = cycles[3] - cycles[2];
-  print_profile("softmax warm row", 0, 3, 1);
-  if (target && warm > kSoftmaxTarget) {
-    throw TestFailure(format("the warm row took %u cycles from first load to last store, target %u (cold row %u)",
-                             warm, kSoftmaxTarget, cold));
+  // Start and end of each row, pair by pair. The figures are the warm rows,
+  // the cold ones are reported beside them.
+  std::vector<uint32_t> cycles(2 * row_count);
+  sim.dram.read(run.program.symbol("softmax_cycles"), cycles.data(), cycles.size() * 4);
+  auto row_cycles = [&](unsigned pair, unsigned row) {
+    return cycles[4 * pair + 2 * row + 1] - cycles[4 * pair + 2 * row];
+  };
+  const uint32_t cold = row_cycles(0, 0);
+  const uint32_t warm = row_cycles(0, 1);
+  std::string together = "together=";
+  std::string together_cold = "cold";
+  uint32_t worst_together = 0;
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    together += format("%s%u", core ? "," : "", row_cycles(1 + core, 1));
+    together_cold += format("%s%u", core ? "," : "=", row_cycles(1 + core, 0));
+    worst_together = std::max(worst_together, row_cycles(1 + core, 1));
   }
-  return format("cycles=%u cold=%u worst=%.2e compare=%s timed=%llu", warm, cold, worst, run.mode().c_str(),
+
+  // Window w of a hart begins at its w-th read of mcycle. Core 0 reads it four
+  // times for its own pair first.
+  print_profile("softmax warm row, core 0 alone", 0, 3, 1);
+  uint64_t first_start = UINT64_MAX;
+  uint64_t last_start = 0;
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    const unsigned window = core ? 3 : 7;
+    print_profile(format("softmax warm row, every core at once, core %u", core), core, window, 1);
+    first_start = std::min(first_start, profile().harts[core][window].start);
+    last_start = std::max(last_start, profile().harts[core][window].start);
+  }
+
+  const std::string figures = format("cycles=%u cold=%u %s (%s, starts within %llu cycles)", warm, cold,
+                                     together.c_str(), together_cold.c_str(),
+                                     static_cast<unsigned long long>(last_start - first_start));
+  if (target && std::max(warm, worst_together) > kSoftmaxTarget) {
+    throw TestFailure(format("a warm row took more than %u cycles from first load to last store: %s",
+                             kSoftmaxTarget, figures.c_str()));
+  }
+  return format("%s worst=%.2e compare=%s timed=%llu", figures.c_str(), worst, run.mode().c_str(),
                 static_cast<unsigned long long>(sim.reference.timed_values()));
 }
 
