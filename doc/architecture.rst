@@ -1448,6 +1448,120 @@ softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build.
 
+Kernels and the targets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the two performance targets of the specification is limited by
+one pipe: the multiply pipe for the GEMM and the NLU for softmax. The
+kernels of the top-level tests (``gemm.S`` and ``softmax.S`` in
+``dv/tests/cases/top``) are written to keep that pipe busy, and the cycle
+profile of the harness (see the Verification document, Kernel figures)
+shows where the other cycles go.
+
+A core's share of the 64x64x64 GEMM is 4,096 cycles of dot products at 16
+MACs per cycle. We work in blocks of four rows by 32 columns at LMUL 4
+with one accumulator per row. For each group of four k the loop loads B
+once with ``vle32.v`` and issues four ``vdot4.vx``, each with the A word of
+its row from a scalar load. A dot product takes its scalar when it enters
+the issue queue, so the load of the next group's word into the same
+register can follow it at once. A block then adds four ``vrequant.vx`` and
+three ``vmacc.vx`` for the packing (r0 + (r1 + (r2 + r3 << 8) << 8) << 8),
+so the multiply pipe has 512 + 56 cycles of work per block, which bounds
+the kernel at 90% of peak.
+
+LMUL 4 is chosen for two reasons. An instruction of eight groups covers
+the eight cycles from a group's issue to the first cycle a dependent
+instruction may read it, so the packing chain runs without a bubble, where
+at LMUL 2 each dependent step lost four cycles. And the loop over two
+groups of k is 88 bytes, which together with the four words that fetch
+runs ahead stays within the four lines of the L0. An earlier kernel with
+eight rows at LMUL 2 had a 152-byte loop, missed the L0 on every line of
+every pass, and reached 71.4% of peak. Each accumulator is cleared right
+after the packing has read it, and the row whose chain is longest (row 0,
+which also gets the bias and the XOR) is the last one the next block adds
+to.
+
+Two effects outside the vector unit cost the most before they were
+removed. The first block ran its code cold, with instruction-cache
+refills from DRAM inside the measured window (about 460 cycles on seed 1
+and 1,200 on seed 3), so core 0 now goes once through the block code with
+``vl`` = 0 while the DMA brings A and B in. And the programs kept their
+``mcycle`` records in DRAM. A scalar store to DRAM stays posted until its
+write response, the sequencer holds a vector memory instruction behind it,
+and a ``fence`` waits for it, so the records now stay in shared memory
+until the last window is over. The same record in DRAM had made softmax
+depend on the seed (253, 322 and 387 cycles on seeds 1 to 3).
+
+.. list-table:: GEMM cycles per block, slowest core (``gemm_target``, seed 1)
+   :header-rows: 1
+
+   * - Class
+     - Multiply pipe
+     - Sequencer
+   * - Busy (group issued, or dispatch)
+     - 568.0
+     - 94.6
+   * - Read-after-write
+     - 1.6
+     -
+   * - Queue of the multiply pipe full
+     -
+     - 459.8
+   * - Queue of the ALU full
+     -
+     - 20.9
+   * - Empty
+     - 11.5
+     - 5.9
+   * - Clock gated
+     - 2.2
+     - 2.2
+   * - Total
+     - 583.3
+     - 583.4
+
+The multiply pipe is idle for 123 of the 4,667 cycles: 43 at the start,
+before the first B and A words have arrived, 5 to 7 at each block
+boundary, where the clears and the bias wait in the ALU's queue so that
+the sequencer cannot hand out the next block's first dot product, and 34
+at the end, while the last packing and store drain. The kernel reaches
+87.8% of peak on seeds 1 to 3.
+
+Softmax of a 256-element row needs 128 NLU cycles: ``vexp.vx`` and
+``vrecmul.vx`` over two LMUL 8 groups of 128 16-bit elements each, at four
+elements per cycle. The rest of the 253 cycles is the critical path
+around them, as a cycle trace of the row shows (``+profile_trace``).
+
+.. list-table:: Softmax warm row, core 0 alone (``softmax_target``, seed 1)
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Two ``vle16.v`` and the maximum, to ``vmv.x.s`` in the core
+     - 67
+   * - ``vexp.vx`` issued
+     - 7
+   * - Exponentials in the NLU
+     - 64
+   * - Last sum group, reduction tree and ``vmv.x.s``
+     - 22
+   * - ``vrecmul.vx`` issued
+     - 7
+   * - Reciprocal multiplies in the NLU
+     - 64
+   * - Last store and ``fence``
+     - 22
+
+The two loads take 48 cycles for 32 cycles of bank requests, because the
+load-store unit pauses one cycle in every five and four cycles between the
+two instructions. We have not yet looked into the cause. The maximum uses
+two chained ``vredmax.vs``, because the first one then runs beside the
+second load, which saves about 16 cycles against a ``vmax.vv`` followed by
+one reduction. The row loop is 106 bytes and sits in four aligned lines, so
+the second row of a pair fetches nothing. With every core on its own row
+at once, rows are placed eight banks apart, and the worst core takes 255
+cycles. The figures do not change over seeds 1 to 5.
+
 Mesh, network interface and memory tile
 ---------------------------------------
 

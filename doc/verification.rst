@@ -66,6 +66,13 @@ stops at the end of that cycle with the first message as its result.
      - Reads ELF32 program segments and symbols with the reference model's
        reader, writes them into the DRAM model and the reference, and
        clears the test mailbox at ``0x9000_0000``.
+   * - Cycle profile
+     - Monitors bound into every core and vector unit (``fm_dv_core_monitor``
+       and ``fm_dv_vector_monitor``) put each cycle of the core, the
+       sequencer and each vector pipe into one class and report it to the
+       harness, which adds the classes up between a hart's reads of
+       ``mcycle``. They only read signals. The kernel tests print the
+       result as ``profile`` lines (see Kernel figures).
 
 Comparison with the reference model
 -----------------------------------
@@ -145,7 +152,7 @@ Tests
 
 Each test is one run of the harness, selected with ``+test=NAME``. It
 prints one result line, for example
-``top large softmax_random seed=1: PASS cycles=215 worst=3.58e-04 compare=lockstep (300 commits)``.
+``top large softmax_random seed=1: PASS cycles=253 cold=280 together=253,253,255,253 (cold=253,253,255,253, starts within 27 cycles) worst=2.16e-05 compare=lockstep (1533 commits) timed=42``.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -165,20 +172,22 @@ prints one result line, for example
      -
    * - ``softmax_random``, ``softmax_equal``, ``softmax_dominant``
      - both
-     - Cluster 0 is booted over APB. Core 0 brings two 256-element Q7.8
-       rows from DRAM with the DMA, runs the kernel on each (two LMUL=8
-       ``vle16``, ``vredmax``, ``vexp.vx``, ``vwredsumu``, ``vrecmul.vx``,
-       two ``vse16``), returns the rows with the DMA and writes
-       ``HOST_IRQ``. The harness sees ``o_irq`` rise, clears
-       ``IRQ_STATUS`` and sees it fall. The results must equal the
-       reference bit for bit and lie within 2^-7 of the float64 softmax of
-       the same inputs. Rows are random in [-8, 8), all equal, or one
-       maximum with the other 255 elements 5 to 7 below it.
+     - Cluster 0 is booted over APB. Core 0 brings 256-element Q7.8 rows
+       from DRAM with the DMA and runs the kernel (two LMUL=8 ``vle16``,
+       ``vmax.vv``, ``vredmax``, ``vexp.vx``, ``vwredsumu``,
+       ``vrecmul.vx``, two ``vse16``) on two rows alone. Then every core
+       runs two rows of its own at the same time. Core 0 returns the rows
+       with the DMA and writes ``HOST_IRQ``. The harness sees ``o_irq``
+       rise, clears ``IRQ_STATUS`` and sees it fall. The results must
+       equal the reference bit for bit and lie within 2^-7 of the float64
+       softmax of the same inputs. Rows are random in [-8, 8), all equal,
+       or one maximum with the other 255 elements 5 to 7 below it.
      - DR-4
    * - ``softmax_target``
      - large
-     - The random rows again, failing when the second row takes more than
-       256 cycles.
+     - The random rows again, failing when the second row of core 0
+       alone, or the second row of any core while all of them run, takes
+       more than 256 cycles.
      - DR-12
    * - ``gemm``
      - both
@@ -551,34 +560,93 @@ the reference. The reset tests and ``mesh_bank`` compare end state only,
 and ``dma_queue``, ``reset_qchannel_traffic``, ``reset_epoch`` and
 ``reset_epoch_load`` check themselves.
 
-Softmax cycles are measured by the program. It reads ``mcycle`` right
-before the first ``vle16`` and right after the ``fence`` that follows the
-last ``vse16``, and stores both in DRAM. The figure is that of the second
-row, which runs the same code as the first, warm in the instruction cache,
-with its input already in shared memory. That is how the kernel runs on
-every row of a layer but the first. The first row, whose window includes
-instruction-cache refills from DRAM, is reported beside it as ``cold``. On
-the small build a row does not fit in the register file, so the program
-takes it in strips of VLMAX elements, and the figure is reported only.
+Kernel figures
+~~~~~~~~~~~~~~
+
+Both kernels time themselves with ``mcycle``. A program keeps its readings
+in shared memory and copies them to DRAM with the DMA only after the last
+measured window, because a ``fence`` in a window would otherwise wait for a
+posted store to DRAM, whose latency the seed sets.
+
+Softmax reads ``mcycle`` right before the first ``vle16`` of a row and
+right after the ``fence`` that follows its last ``vse16``. Core 0 first
+runs a pair of rows alone, then every core runs a pair of its own at the
+same time, each pair 32 bytes further along the banks than the one before,
+so that cores that stream in step hit different banks. The figure of a
+pair is its second row, which runs the same code as the first, warm in the
+L0, with its input already in shared memory. That is how the kernel runs
+on every row of a layer but the first. The first row, whose window includes
+instruction fetches from the shared cache or DRAM, is reported beside it
+as ``cold``. The result line gives the figure of core 0 alone
+(``cycles``), then those of every core together (``together``) and how
+many cycles apart their second rows started. On the small build a row does
+not fit in the register file, so the program takes it in strips of VLMAX
+elements, and the figures are reported only.
 
 The GEMM computes C = A x B with A, B and C 64x64 INT8 matrices. Core 0
-brings A and B into shared memory with two DMA descriptors and releases
+brings A and B into shared memory with two DMA descriptors. While they
+run, it goes once through the measured code with ``vl`` = 0, which changes
+no data and leaves the code in the instruction cache, and then releases
 the other cores with a software event. A is stored row-major with rows
-padded to 68 bytes, which puts the eight rows of a block on different
+padded to 68 bytes, which puts the four rows of a block on different
 banks. B is packed by the harness so that each word holds four
-consecutive k of one column, so one unit-stride ``vle32`` at LMUL=2 loads
-four k of 16 columns (8 on the small build). Each core takes an equal
-share of the rows and works in blocks of 8 rows by VLMAX columns. A block
-keeps eight accumulators, and for every four k it loads B once and issues
-eight ``vdot4.vx``, one per row, each with a scalar load of four A bytes.
-The block is then requantized with ``vrequant.vx`` (the scale is drawn per
-seed, the shift is 16), packed four rows to a word as B is, and stored.
-After a ``fence`` and a barrier core 0 returns C with the DMA. Each core
-records ``mcycle`` around its compute loop, and core 0 also around the
-whole kernel, from before the first DMA push to the completion of the
-last. The figures are the MACs of one core (64^3 divided by the cores)
-over the slowest core's compute loop and over the whole kernel, against a
-peak of 16 MACs per cycle per core (8 on the small build).
+consecutive k of one column, so one unit-stride ``vle32`` at LMUL=4 loads
+four k of 32 columns (16 on the small build). Each core takes an equal
+share of the rows and works in blocks of 4 rows by VLMAX columns at
+LMUL=4. A block keeps four accumulators, and for every four k it loads B
+once and issues four ``vdot4.vx``, one per row, each with a scalar load of
+four A bytes. The block is then requantized in place with ``vrequant.vx``
+(the scale is drawn per seed, the shift is 16), packed four rows to a word
+as B is, and stored. After a ``fence`` and a barrier core 0 returns C with
+the DMA. Each core records ``mcycle`` around its compute loop, and core 0
+also around the whole kernel, from before the first DMA push to the
+completion of the last. The figures are the MACs of one core (64^3 divided
+by the cores) over the slowest core's compute loop and over the whole
+kernel, against a peak of 16 MACs per cycle per core (8 on the small
+build).
+
+The kernel tests also print where the cycles of a measured window went,
+from the cycle profile monitors. For the GEMM the window is the slowest
+core's compute loop, divided by its eight blocks (32 on the small build).
+For softmax it is each second row. A line gives cycles per block, for
+example ``profile   mul busy=512.0 raw=0.0 ...``. The classes are:
+
+.. list-table:: Cycle profile classes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Line
+     - Classes
+   * - ``core``
+     - ``issue`` (an instruction left decode), ``fetch`` (no instruction
+       from the L0), ``operand`` (a source not ready, such as a load's
+       data), ``queue-full`` (a vector instruction held in write-back
+       because the four-entry issue queue is full), ``vector-result``
+       (waiting for a scalar result or a serialized vector instruction),
+       ``memory`` (the data port not granted, or a scalar access held
+       behind an overlapping vector one), ``wb-wait`` (a fence or another
+       write-back wait), ``other``, and ``gated`` (the core's clock was off).
+   * - ``sequencer``
+     - ``dispatch``, ``full-alu``, ``full-mul``, ``full-nlu``,
+       ``full-lsu`` (the instruction in decode waits for room in its pipe's
+       queue), ``sb-full`` (no free scoreboard entry), ``store-wait`` (a
+       memory instruction waits for the core's scalar stores), ``empty``
+       (the issue queue had nothing), and ``gated``.
+   * - ``alu``, ``mul``, ``nlu``, ``lsu``
+     - ``busy`` (a group issued, or for the load-store unit, at least one
+       lane request granted), ``raw``, ``waw``, ``war`` (the scoreboard
+       holds the group behind an older instruction), ``bank-rule`` (a
+       register-file read port or W1 slot is taken), ``tcdm`` (a lane
+       request waits for its bank), ``hold`` (a micro-op that waits on
+       something else, such as the load-store unit's responses or the ALU's
+       mask and scalar holds), and ``empty``.
+   * - ``tcdm``
+     - Lane requests waiting for a bank, counted per lane and cycle.
+
+With ``+profile_trace=HART,WINDOW`` the harness also prints the classes of
+every cycle of one window, where window ``w`` of a hart starts at its
+``w``-th read of ``mcycle``. ``+profile_trace=0,3`` gives the warm row of
+core 0 alone, and ``+profile_trace=1,2`` the compute loop of core 1.
 
 The vector programs run on every core of cluster 0 and of the last
 cluster at once, each core in its own 8 KiB of its cluster's shared
