@@ -67,11 +67,14 @@ main:
   # layer but the first. Its scalar loads read a zeroed part of C, because
   # A is still arriving.
   li t0, C_TCDM
+  li t3, C_TCDM + 512
   vsetvli t1, zero, e32, m8, ta, ma
+  slli t1, t1, 2
   vmv.v.i v0, 0
+1:
   vse32.v v0, (t0)
-  addi t0, t0, 256
-  vse32.v v0, (t0)
+  add t0, t0, t1
+  bltu t0, t3, 1b
   call core_rows
   li s0, C_TCDM
   li s1, C_TCDM
