@@ -1506,26 +1506,26 @@ depend on the seed (253, 322 and 387 cycles on seeds 1 to 3).
      -
    * - Queue of the multiply pipe full
      -
-     - 459.8
+     - 459.1
    * - Queue of the ALU full
      -
      - 20.9
    * - Empty
-     - 11.5
-     - 5.9
+     - 12.6
+     - 7.6
    * - Clock gated
-     - 2.2
-     - 2.2
+     - 2.1
+     - 2.1
    * - Total
-     - 583.3
-     - 583.4
+     - 584.3
+     - 584.3
 
-The multiply pipe is idle for 123 of the 4,667 cycles: 43 at the start,
-before the first B and A words have arrived, 5 to 7 at each block
+The multiply pipe is idle for 131 of the 4,675 cycles: 47 at the start,
+before the first B and A words have arrived, 6 to 8 at each block
 boundary, where the clears and the bias wait in the ALU's queue so that
-the sequencer cannot hand out the next block's first dot product, and 34
+the sequencer cannot hand out the next block's first dot product, and 36
 at the end, while the last packing and store drain. The kernel reaches
-87.8% of peak on seeds 1 to 3.
+87.6% of peak on seeds 1 to 3.
 
 Softmax of a 256-element row needs 128 NLU cycles: ``vexp.vx`` and
 ``vrecmul.vx`` over two LMUL 8 groups of 128 16-bit elements each, at four
