@@ -1,5 +1,4 @@
-// Where the cycles of one scalar core go, and its reads of mcycle, which mark
-// the windows a kernel measures
+// Class of every cycle of one core, and its reads of mcycle, for the harness
 module fm_dv_core_monitor (
     input logic        i_clk,
     input logic        i_rst_n,

@@ -1,11 +1,4 @@
-// Where the cycles of one vector unit go: per pipe and in the sequencer
-//
-// Every cycle each pipe is put in one class: it issued a group, or it waited
-// on the scoreboard (read-after-write, write-after-write or write-after-read
-// against an older instruction), on the register-file bank rules, on a
-// shared-memory bank, on a hold of its own, or it had no micro-op. The
-// sequencer is classed by what its decode slot did. The classes go to the
-// harness, which adds them up over a window of the program.
+// Class of every cycle of one vector unit, per pipe and in the sequencer, for the harness
 module fm_dv_vector_monitor
   import fm_pkg::*;
   import fm_vector_pkg::*;
