@@ -1489,8 +1489,12 @@ and 1,200 on seed 3), so core 0 now goes once through the block code with
 ``mcycle`` records in DRAM. A scalar store to DRAM stays posted until its
 write response, the sequencer holds a vector memory instruction behind it,
 and a ``fence`` waits for it, so the records now stay in shared memory
-until the last window is over. The same record in DRAM had made softmax
-depend on the seed (253, 322 and 387 cycles on seeds 1 to 3).
+until the last window is over. With the present softmax program but its
+records written to DRAM between rows, the first ``vle16.v`` of the warm
+row waits in the sequencer for the previous row's record store for 12, 79
+and 209 cycles on seeds 1 to 3 (``store-wait`` in the profile). The
+earlier program wrote its records the same way, which explains why its
+figures (253, 322 and 387 cycles) depended on the seed.
 
 .. list-table:: GEMM cycles per block, slowest core (``gemm_target``, seed 1)
    :header-rows: 1
