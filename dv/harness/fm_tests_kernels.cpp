@@ -277,9 +277,11 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
     }
   }
 
-  // Blocks of four rows by one LMUL 4 group of 32-bit columns
+  // Blocks of four rows by one LMUL 4 group of 32-bit columns. Core 0 reads
+  // mcycle twice more before its compute loop, in the warm-up pass.
   const unsigned blocks = (kDim / kBuild.cores / 4) * (kDim / (8 * kBuild.lanes));
-  print_profile("gemm compute loop of the slowest core", slowest, 2, blocks);
+  print_profile("gemm compute loop of the slowest core", slowest, slowest ? 2 : 4, blocks);
+  print_profile("gemm warm-up pass of core 0", 0, 2, 1);
   const uint32_t kernel = cycles[3] - cycles[0];
   const double compute_rate = macs / compute;
   const double kernel_rate = macs / kernel;

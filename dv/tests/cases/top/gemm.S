@@ -61,7 +61,7 @@ main:
   li a5, 0
   call dma_push
 
-  # While the DMA runs, one pass over a row of blocks with vl = 0 brings the
+  # While the DMA runs, one pass over a block with vl = 0 brings the
   # measured code into the instruction cache and changes no data, so that
   # the compute loop of every core runs warm, as it does for every tile of a
   # layer but the first. Its scalar loads read a zeroed part of C, because
@@ -79,6 +79,8 @@ main:
   li s0, C_TCDM
   li s1, C_TCDM
   li tp, 1
+  li t4, GROUP_BYTES
+  sub t4, t4, t5
   vsetivli zero, 0, e32, m4, ta, ma
   call measure
 
@@ -142,8 +144,12 @@ measure:
   ret
 
 # Rows of this core: the first block's A in s0, its C in s1, and the rows
-# of blocks in tp. Also sets the constants of gemm_blocks. Uses t0 to t2.
+# of blocks in tp. Also sets the first column offset in t4, the bytes of a
+# column block in t5 and the constants of gemm_blocks. Uses t0 to t2.
 core_rows:
+  csrr t5, vlenb
+  slli t5, t5, 2
+  li t4, 0
   li t0, DIM
   divu t0, t0, s6
   mul t1, t0, s5
@@ -159,12 +165,9 @@ core_rows:
   li s2, 256
   ret
 
-# Every block of tp rows of blocks from s0 and s1, at the current vl.
-# Uses a0 to a3, t0 to t6, and s0, s1 and tp.
+# Every block of tp rows of blocks from s0 and s1, starting at column
+# offset t4, at the current vl. Uses a0 to a3, t0 to t6, and s0, s1 and tp.
 gemm_blocks:
-  csrr t5, vlenb
-  slli t5, t5, 2
-  li t4, 0
   vmv.v.i v0, 0
   vmv.v.i v4, 0
   vmv.v.i v8, 0
