@@ -1484,8 +1484,10 @@ to.
 Two effects outside the vector unit cost the most before they were
 removed. The first block ran its code cold, with instruction-cache
 refills from DRAM inside the measured window (about 460 cycles on seed 1
-and 1,200 on seed 3), so core 0 now goes once through the block code with
-``vl`` = 0 while the DMA brings A and B in. And the programs kept their
+and 1,200 on seed 3), so core 0 now goes once through the code of one
+block with ``vl`` = 0 while the DMA brings A and B in. That pass takes
+about 740 cycles, most of them refills, and the whole kernel with its DMA
+pays for the part that outlasts the DMA. And the programs kept their
 ``mcycle`` records in DRAM. A scalar store to DRAM stays posted until its
 write response, the sequencer holds a vector memory instruction behind it,
 and a ``fence`` waits for it, so the records now stay in shared memory
@@ -1510,26 +1512,26 @@ figures (253, 322 and 387 cycles) depended on the seed.
      -
    * - Queue of the multiply pipe full
      -
-     - 459.1
+     - 459.4
    * - Queue of the ALU full
      -
-     - 20.9
+     - 20.5
    * - Empty
-     - 12.6
+     - 12.5
      - 7.6
    * - Clock gated
-     - 2.1
-     - 2.1
+     - 1.6
+     - 1.6
    * - Total
-     - 584.3
-     - 584.3
+     - 583.7
+     - 583.7
 
-The multiply pipe is idle for 131 of the 4,675 cycles: 47 at the start,
+The multiply pipe is idle for 126 of the 4,670 cycles: 44 at the start,
 before the first B and A words have arrived, 6 to 8 at each block
 boundary, where the clears and the bias wait in the ALU's queue so that
-the sequencer cannot hand out the next block's first dot product, and 36
+the sequencer cannot hand out the next block's first dot product, and 34
 at the end, while the last packing and store drain. The kernel reaches
-87.6% of peak on seeds 1 to 3.
+87.7% of peak on seeds 1 to 3.
 
 Softmax of a 256-element row needs 128 NLU cycles: ``vexp.vx`` and
 ``vrecmul.vx`` over two LMUL 8 groups of 128 16-bit elements each, at four

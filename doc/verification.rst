@@ -585,9 +585,9 @@ elements, and the figures are reported only.
 
 The GEMM computes C = A x B with A, B and C 64x64 INT8 matrices. Core 0
 brings A and B into shared memory with two DMA descriptors. While they
-run, it goes once through the measured code with ``vl`` = 0, which changes
-no data and leaves the code in the instruction cache, and then releases
-the other cores with a software event. A is stored row-major with rows
+run, it goes once through the measured code of one block with ``vl`` = 0,
+which changes no data and leaves the code in the instruction cache, and
+then releases the other cores with a software event. A is stored row-major with rows
 padded to 68 bytes, which puts the four rows of a block on different
 banks. B is packed by the harness so that each word holds four
 consecutive k of one column, so one unit-stride ``vle32`` at LMUL=4 loads
@@ -607,7 +607,8 @@ build).
 
 The kernel tests also print where the cycles of a measured window went,
 from the cycle profile monitors. For the GEMM the window is the slowest
-core's compute loop, divided by its eight blocks (32 on the small build).
+core's compute loop, divided by its eight blocks (32 on the small build),
+and core 0's warm-up pass is printed beside it.
 For softmax it is each second row. A line gives cycles per block, for
 example ``profile   mul busy=512.0 raw=0.0 ...``. The classes are:
 
