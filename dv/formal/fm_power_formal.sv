@@ -6,10 +6,10 @@
 module fm_power_formal
   import fm_pkg::*;
 #(
+    parameter  int DRAIN_LIMIT = 4096,
     localparam int CORES = LARGE_CORES,
     localparam int RESET_CYCLES = 4,
     localparam int EXIT_CYCLES = 1,
-    localparam int DRAIN_LIMIT = 6,
     localparam int PENDING_W = $clog2(DRAIN_LIMIT + RESET_CYCLES + 6)
 ) (
     input logic i_clk,
@@ -46,6 +46,7 @@ module fm_power_formal
 );
 
   localparam int BOUND = DRAIN_LIMIT + RESET_CYCLES + 4;
+  localparam int COUNT_W = $clog2(DRAIN_LIMIT + 1);
 
   logic [CORES-1:0] core_clk_en;
   logic [CORES-1:0] vector_clk_en;
@@ -206,6 +207,57 @@ module fm_power_formal
 
   a_answer_bounded :
   assert property (@(posedge i_clk) !past_valid_r || pending_r <= PENDING_W'(BOUND));
+
+  // Controller state against the request's history. These lemmas make the
+  // proof inductive at the real drain limit. The state codes are those of
+  // fm_power's state list, because a hierarchical name cannot reach its enum.
+  localparam logic [2:0] QSTATE_RUN = 3'd0;
+  localparam logic [2:0] QSTATE_REQUEST = 3'd1;
+  localparam logic [2:0] QSTATE_RESET = 3'd2;
+  localparam logic [2:0] QSTATE_GATE = 3'd3;
+  localparam logic [2:0] QSTATE_STOPPED = 3'd4;
+  localparam logic [2:0] QSTATE_EXIT = 3'd5;
+  localparam logic [2:0] QSTATE_DENIED = 3'd6;
+
+  logic [2:0] qstate;
+  logic [COUNT_W-1:0] count;
+
+  assign qstate = u_power.qstate_r;
+  assign count = u_power.count_r;
+
+  a_count_idle :
+  assert property (@(posedge i_clk) !reset_seen_r ||
+                   !(qstate inside {QSTATE_RUN, QSTATE_GATE, QSTATE_STOPPED, QSTATE_DENIED}) ||
+                   count == '0);
+
+  a_lemma_request :
+  assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_REQUEST ||
+                   (!qreq_n_r && count < COUNT_W'(DRAIN_LIMIT) &&
+                    pending_r == PENDING_W'(count) + 1'b1));
+
+  a_lemma_reset :
+  assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_RESET ||
+                   (count < COUNT_W'(RESET_CYCLES) && reset_run_r >= 4'(count) &&
+                    u_power.reset_req_r &&
+                    pending_r <= PENDING_W'(DRAIN_LIMIT + 1) + PENDING_W'(count) &&
+                    (!cluster_rst_n || pending_r <= PENDING_W'(DRAIN_LIMIT))));
+
+  a_lemma_gate :
+  assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_GATE ||
+                   (reset_run_r >= 4'(RESET_CYCLES) && u_power.reset_req_r &&
+                    pending_r <= PENDING_W'(DRAIN_LIMIT + RESET_CYCLES + 1)));
+
+  a_lemma_exit :
+  assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_EXIT ||
+                   count < COUNT_W'(EXIT_CYCLES));
+
+  a_lemma_drain_seen :
+  assert property (@(posedge i_clk) !reset_seen_r ||
+                   !(qstate inside {QSTATE_RESET, QSTATE_GATE, QSTATE_STOPPED}) ||
+                   (!qreq_n_r && drain_seen_r));
+
+  a_lemma_deny_seen :
+  assert property (@(posedge i_clk) !reset_seen_r || !deny_seen_r || qstate == QSTATE_DENIED);
 
   // Handshake timing: a deny cause at the fall of QREQn is denied in the
   // next cycle, and QACCEPTn rises exactly two cycles after QREQn
