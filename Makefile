@@ -94,11 +94,12 @@ clean:
 # long after the start it finished. Every target prints a closing line
 # "NAME: N passed, M failed", and a missing line counts as one failure.
 CI_LOG := $(BUILD)/ci
-CI_STAGES := elab lint test mutants
-CI_ORDER := test elab lint mutants
+CI_STAGES := elab lint test formal mutants
+CI_ORDER := test elab lint formal mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
+ci_results_formal := formal
 ci_results_mutants := mutants
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
