@@ -1,5 +1,6 @@
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache power vector debug counters
+MUTANT_UNITS ?= cluster apb core router memtile tcdm nlu dma ebp icache power vector debug counters \
+	vlsu ni link l2 axi common
 ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
 MUTANT_IDS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list $(MUTANT_UNITS)))
 endif

@@ -7,6 +7,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -15,9 +16,13 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 MAX_WAIVERS = 2
+# Wall seconds for one mutant's test with its build. A loaded machine
+# stretches a top-level harness build to several times its CPU time.
+TIMEOUT = 2400
 FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 
-# Units, their RTL files and the test that must catch their mutants
+# Units, their RTL files and the test that must catch their mutants. A test
+# written TARGET:NAME runs only the top-level test NAME of that target.
 UNITS = {
     "core": (["rtl/core"], "test-core"),
     "icache": (["rtl/icache"], "test-icache"),
@@ -31,6 +36,14 @@ UNITS = {
     "power": (["rtl/cluster/fm_power", "rtl/common/fm_clock_gate"], "test-power"),
     "debug": (["rtl/top/fm_debug"], "test-debug"),
     "counters": (["rtl/core/fm_core_csr"], "test-counters"),
+    "vlsu": (["rtl/vector/fm_vlsu"], "test-vector"),
+    "ni": (["rtl/cluster/fm_ni"], "test-memtile"),
+    "link": (["rtl/mesh/fm_link"], "test-memtile"),
+    "l2": (["rtl/memtile/fm_l2", "rtl/memtile/fm_packet_mux"], "test-memtile"),
+    "axi": (["rtl/memtile/fm_axi_bridge"], "test-memtile"),
+    "common": (["rtl/common/fm_fifo", "rtl/common/fm_rr_arbiter"], "test-memtile"),
+    "cluster": (["rtl/cluster/fm_cluster_periph", "rtl/cluster/fm_cluster_demux"], "test-top-small:traffic"),
+    "apb": (["rtl/top/fm_apb_regs"], "test-top-small:apb_registers"),
 }
 
 # Units that take only part of their files: the lines that match
@@ -199,27 +212,39 @@ def run_one(row, build, make="make"):
         if lint.returncode != 0:
             return "does not build"
 
-        # Programs do not depend on the RTL. Copies keep their times, so the
-        # copied programs are up to date and are not compiled again.
-        for folder in ("sw", os.path.join("core", "cases")):
+        # Programs and the reference model do not depend on the RTL. Copies
+        # keep their times, so the copied files are up to date and are not
+        # built again.
+        for folder in ("sw", os.path.join("core", "cases"), "refmodel", os.path.join("harness", "random")):
             built = os.path.join(ROOT, build, folder)
             if os.path.isdir(built):
-                shutil.copytree(built, os.path.join(copy, "build", folder))
+                shutil.copytree(built, os.path.join(copy, "build", folder),
+                                ignore=shutil.ignore_patterns("tests"))
 
+        target, _, case = row["test"].partition(":")
+        arguments = [target]
+        name = target[len("test-"):]
+        if case:
+            arguments.append(f"TOP_TESTS_{target.rsplit('-', 1)[1]}={case}")
+            name = "top"
         log = os.path.join(work, row["id"] + ".log")
+        # The test runs in a session of its own, so that a time-out stops
+        # the simulators and compilers under it too
         with open(log, "w") as handle:
+            process = subprocess.Popen(make.split() + ["-C", copy] + arguments + ["BUILD=build", "JOBS=1"],
+                                       stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
             try:
-                result = subprocess.run(make.split() + ["-C", copy, row["test"], "BUILD=build", "JOBS=1"],
-                                        stdout=handle, stderr=subprocess.STDOUT, timeout=900)
+                status = process.wait(timeout=TIMEOUT)
             except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
                 return "timed out"
-        if result.returncode == 0:
+        if status == 0:
             return "survived"
 
         # Only a test that ran and counted a failure kills. A build error
         # ends without the closing line, and failures that the suite lists as
         # known issues were there before the mutant.
-        name = row["test"][len("test-"):]
         with open(log, errors="replace") as handle:
             text = handle.read()
         closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", text, re.MULTILINE)
