@@ -8,6 +8,8 @@ MESH_VERILATOR := $(VERILATOR) $(VERILATOR_BINARY) --assert \
 ROUTER_TB := dv/tb/router/tb_mesh_endpoint.sv dv/tb/router/tb_router.sv
 MEMTILE_TB := dv/tb/memtile/tb_axi_memory.sv dv/tb/memtile/tb_memtile.sv
 NI_RTL := rtl/cluster/fm_ni_requester.sv rtl/cluster/fm_ni_server.sv rtl/cluster/fm_ni.sv
+# The router's formal properties, bound into every router of the benches
+ROUTER_SVA := dv/formal/fm_router_sva.sv
 
 TEST_TARGETS += test-router test-memtile
 
@@ -40,27 +42,27 @@ define mesh_run
 	test $$failed -eq 0
 endef
 
-$(MESH_BUILD)/router_single/tb: rtl/mesh/fm_router.sv $(ROUTER_TB)
+$(MESH_BUILD)/router_single/tb: rtl/mesh/fm_router.sv $(ROUTER_SVA) $(ROUTER_TB)
 	@mkdir -p $(MESH_BUILD)
 	$(MESH_VERILATOR) --top-module tb_router -GSINGLE=1 -F rtl/common/common.f -F rtl/mesh/mesh.f \
-		$(ROUTER_TB) --Mdir $(MESH_BUILD)/router_single -o tb > $(MESH_BUILD)/router_single.build.log
+		$(ROUTER_SVA) $(ROUTER_TB) --Mdir $(MESH_BUILD)/router_single -o tb > $(MESH_BUILD)/router_single.build.log
 	$(MAKE) --no-print-directory -C $(MESH_BUILD)/router_single -f Vtb_router.mk $(VERILATOR_MAKEFLAGS) \
 		>> $(MESH_BUILD)/router_single.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/router_single.build.log; exit 1)
 
-$(MESH_BUILD)/router_mesh/tb: rtl/mesh/fm_router.sv $(ROUTER_TB)
+$(MESH_BUILD)/router_mesh/tb: rtl/mesh/fm_router.sv $(ROUTER_SVA) $(ROUTER_TB)
 	@mkdir -p $(MESH_BUILD)
 	$(MESH_VERILATOR) --top-module tb_router -GSINGLE=0 -F rtl/common/common.f -F rtl/mesh/mesh.f \
-		$(ROUTER_TB) --Mdir $(MESH_BUILD)/router_mesh -o tb > $(MESH_BUILD)/router_mesh.build.log
+		$(ROUTER_SVA) $(ROUTER_TB) --Mdir $(MESH_BUILD)/router_mesh -o tb > $(MESH_BUILD)/router_mesh.build.log
 	$(MAKE) --no-print-directory -C $(MESH_BUILD)/router_mesh -f Vtb_router.mk $(VERILATOR_MAKEFLAGS) \
 		>> $(MESH_BUILD)/router_mesh.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/router_mesh.build.log; exit 1)
 
 test-router: $(MESH_BUILD)/router_single/tb $(MESH_BUILD)/router_mesh/tb
 	$(call mesh_run,router,router_single router_mesh)
 
-$(MESH_BUILD)/memtile/tb: rtl/mesh/*.sv rtl/memtile/*.sv $(NI_RTL) $(MEMTILE_TB)
+$(MESH_BUILD)/memtile/tb: rtl/mesh/*.sv rtl/memtile/*.sv $(NI_RTL) $(ROUTER_SVA) $(MEMTILE_TB)
 	@mkdir -p $(MESH_BUILD)
 	$(MESH_VERILATOR) --top-module tb_memtile -F rtl/common/common.f -F rtl/mesh/mesh.f \
-		-F rtl/memtile/memtile.f $(NI_RTL) $(MEMTILE_TB) --Mdir $(MESH_BUILD)/memtile -o tb \
+		-F rtl/memtile/memtile.f $(NI_RTL) $(ROUTER_SVA) $(MEMTILE_TB) --Mdir $(MESH_BUILD)/memtile -o tb \
 		> $(MESH_BUILD)/memtile.build.log
 	$(MAKE) --no-print-directory -C $(MESH_BUILD)/memtile -f Vtb_memtile.mk $(VERILATOR_MAKEFLAGS) \
 		>> $(MESH_BUILD)/memtile.build.log 2>&1 || (tail -n 30 $(MESH_BUILD)/memtile.build.log; exit 1)

@@ -3,7 +3,7 @@ TCDM_BUILD := $(BUILD)/memnlu/tcdm
 TCDM_RTL := rtl/pkg/fm_pkg.sv rtl/common/fm_clock_gate.sv rtl/common/fm_sram_1rw.sv \
 	rtl/cluster/fm_tcdm_bank.sv rtl/cluster/fm_tcdm_reservation.sv \
 	rtl/cluster/fm_tcdm.sv
-TCDM_TB := dv/tb/tcdm/tb_tcdm.sv
+TCDM_TB := dv/formal/fm_tcdm_sva.sv dv/tb/tcdm/tb_tcdm.sv
 TCDM_CONFIGS := large small
 TCDM_SEEDS := 1 2 3
 tcdm_param_large := -GCORES=4 -GLANES=4 -GBANKS=32 -GBANK_WORDS=1024
