@@ -18,15 +18,16 @@ FORMAL_RESULTS := $(patsubst %,$(FORMAL_BUILD)/%.result,$(FORMAL_ORDER))
 # group, so the solvers stop with SymbiYosys.
 $(FORMAL_RESULTS): $(FORMAL_BUILD)/%.result: FORCE
 	@mkdir -p $(FORMAL_BUILD)
-	@log=$(FORMAL_BUILD)/$*.log; rm -f $@; start=$$(date +%s); \
-	(cd $(FORMAL_DIR) && TMPDIR=/tmp timeout -k 30 $(FORMAL_TIMEOUT) $(SBY) -f $*.sby \
-	  -d $(FORMAL_BUILD)/$*) > $$log 2>&1; \
-	status=$$?; seconds=$$(( $$(date +%s) - start )); \
+	@log=$(FORMAL_BUILD)/$*.log; rm -f $@; TIMEFORMAT='%R %U %S'; \
+	{ time { (cd $(FORMAL_DIR) && TMPDIR=/tmp timeout -k 30 $(FORMAL_TIMEOUT) $(SBY) -f $*.sby \
+	  -d $(FORMAL_BUILD)/$*) > $$log 2>&1; }; } 2> $(FORMAL_BUILD)/$*.time; \
+	status=$$?; read -r wall user system < $(FORMAL_BUILD)/$*.time; \
+	times="$${wall%.*} s, $$(echo "$$user $$system" | awk '{printf "%.0f", $$1 + $$2}') CPU s"; \
 	done_line=$$(grep -E '\] DONE \(' $$log | tail -n 1); \
 	if [ $$status -eq 0 ] && echo "$$done_line" | grep -q 'DONE (PASS'; then \
-	  echo "$*: PASS in $$seconds s"; echo pass > $@; \
+	  echo "$*: PASS in $$times"; echo pass > $@; \
 	else \
-	  echo "$*: FAIL (status $$status) in $$seconds s, see $$log"; \
+	  echo "$*: FAIL (status $$status) in $$times, see $$log"; \
 	  grep -m 5 -E 'failed assertion|Assert failed|ERROR' $$log; \
 	  echo "$${done_line:-no DONE line}"; echo fail > $@; \
 	fi
