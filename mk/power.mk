@@ -8,7 +8,7 @@ TEST_TARGETS += test-power test-gating-table
 
 .PHONY: test-power test-gating-table
 
-POWER_SOURCES := rtl/pkg/fm_pkg.sv rtl/common/fm_clock_gate.sv rtl/cluster/fm_power.sv
+POWER_SOURCES := rtl/pkg/fm_pkg.sv rtl/common/fm_clock_gate.sv rtl/cluster/fm_power.sv dv/formal/fm_power_sva.sv
 
 $(POWER_BUILD)/tb/Vtb_power: $(POWER_SOURCES) dv/tb/power/tb_power.sv
 	@mkdir -p $(@D)
