@@ -1148,8 +1148,9 @@ the router, the shared-memory crossbar and the event unit's barriers. Each
 proof wraps one unit in a small top in ``dv/formal`` whose assumptions stand
 for the unit's neighbours, and SymbiYosys proves the assertions of that top.
 Every property is an ``assert property`` of one expression, so that Yosys
-reads it. The simulation binds (``*_sva.sv``) state the credit, framing and
-gating rules again as concurrent SVA.
+reads it, and each one is stated again as a concurrent SVA that runs in
+Verilator (see Simulation counterparts below). Every proof runs in
+``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1158,7 +1159,7 @@ gating rules again as concurrent SVA.
    * - Make target
      - What is proven
      - Method
-     - Run time
+     - CPU time
    * - ``formal-fm_power_qchannel``
      - Q-channel handshake of a four-core cluster against an AMBA-compliant
        controller: QACCEPTn and QDENY change only in answer to QREQn and
@@ -1171,15 +1172,16 @@ gating rules again as concurrent SVA.
        rule, a unit's enable is low out of reset only while the unit is idle
        with no request at its input, every enable is on through a reset
        until the clocks stop, and every enable is off while they are
-       stopped.
-     - PDR, unbounded
-     - 2 s
+       stopped. All of it at the drain limit of 4096 cycles.
+     - k-induction, depth 4
+     - 3 s
    * - ``formal-fm_power_qchannel_cover``
      - The same top reaches an accept, a release, a deny at once, a deny
        during the drain, a deny at the drain limit, one core gated and every
-       other unit gated, so the assumptions leave each outcome open.
+       other unit gated, so the assumptions leave each outcome open. The
+       drain limit is cut to 6 cycles here (see Limits).
      - cover, 24 cycles
-     - 6 s
+     - 5 s
    * - ``formal-fm_router_credit``
      - Credits of every input and output VC of the router at (1,1) of a
        3x3 mesh, with four-flit buffers as in the product, are conserved
@@ -1187,18 +1189,18 @@ gating rules again as concurrent SVA.
        closed router gate never meets a flit, a grant or a traversal and
        holds every control register.
      - k-induction, depth 2
-     - 19 s
+     - 22 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 71 s
+     - 90 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 59 s
+     - 70 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -1210,21 +1212,67 @@ gating rules again as concurrent SVA.
      - Every read and AMO response to one symbolic word matches a model of
        that word.
      - k-induction, depth 8
-     - 78 s
+     - 141 s
    * - ``formal-fm_ebp_barrier``
      - A barrier releases exactly when its last participant arrives, sets
        the barrier event of every participant and no other, and wakes a
        waiting core within two cycles.
      - PDR, unbounded
-     - 12 s
+     - 22 s
    * - ``formal-fm_clock_gate_model``
      - The clock-gate model below loads flops behind two gates in series
        exactly when plain clock enables would.
      - PDR, unbounded
      - 1 s
 
-The run times are wall times of one ``make formal`` (251 s in all) on a
-machine with 8 cores that other work loaded to about 17 at the same time.
+The CPU times are user and system time from one run of
+``taskset -c 4,5 make -j2 formal``, which took 357 CPU seconds in all and
+7 min 28 s of wall time while other work loaded the 8-core machine to
+about 25. On two free cores it needs about 3 minutes, because the
+shared-memory data proof (141 s) and the router packet proof (90 s) run
+side by side.
+
+Simulation counterparts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proven property is also a concurrent SVA, either in the RTL's own
+checks at the end of the module or in a bind file of ``dv/formal``. The
+table lists where each one runs in simulation. The binds are not part of
+the top-level harness, whose build they would lengthen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Proof
+     - Concurrent SVA
+     - Simulated in
+   * - ``fm_power_qchannel``
+     - The checks of ``fm_power.sv``, and ``fm_power_sva.sv`` for the
+       answer bound, the deny at once, the deny on a cause before the
+       drain and the release two cycles after QREQn
+     - ``make test-power`` (both), and the checks of ``fm_power.sv`` also
+       in ``make test-ebp`` and every top-level test
+   * - ``fm_router_credit``, ``fm_router_packet``
+     - ``fm_router_sva.sv``
+     - ``make test-router`` (one router and the mesh bench) and
+       ``make test-memtile``
+   * - ``fm_tcdm_order``, ``fm_tcdm_data``
+     - ``fm_tcdm_sva.sv``
+     - ``make test-tcdm``
+   * - ``fm_ebp_barrier``
+     - ``fm_ebp_sva.sv``
+     - ``make test-ebp``
+   * - ``fm_clock_gate_model``
+     - none, because it checks the proofs' clock-gate model rather than
+       the design
+     -
+
+Some assertions of the formal tops are lemmas that only help the
+induction: the router's order invariant and sequence stamps, the
+shared-memory data proof's records of the watched word, and the power
+proof's count lemmas below. They refer to the proof's own traffic or
+history registers and have no simulation counterpart.
 
 Clock gates in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1266,25 +1314,159 @@ reachable state of the same top with the test enable free.
 Limits
 ~~~~~~
 
-The power controller is proven with a drain limit of 6 cycles instead of
-4096. The rules do not depend on the limit's value, and PDR needs about one
-frame per count (a run with 4096 was stopped at frame 544 after a minute).
+The power controller is proven at its real drain limit of 4096 cycles.
+PDR needs about one frame per count there (a run was stopped at frame 544
+after a minute), so the proof uses k-induction instead, with lemmas that
+tie the controller's state to the proof's history registers: the count is
+zero outside the drain, reset and exit states and stays below that state's
+limit, the cycles a request has waited equal the drain count plus one
+during the drain, the reset has run at least as long as the count in the
+reset state, and a drain or deny cause seen since the request matches the
+state. Every lemma is itself proven. With them the whole set is inductive
+at depth 4, and an off-by-one in the drain limit makes the induction fail.
+Only the cover run uses a drain limit of 6 cycles, so that a deny at the
+limit falls within its 24 cycles. A cover only shows that an outcome can
+be reached, and the limit's comparison is the same for both values.
+
 The shared memory is proven with three ports and two banks of sixteen
-words. The router's order invariant has no simulation counterpart, because
-it relies on the sequence stamps of the proof's own traffic.
+words.
 
 Running
 ~~~~~~~
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` one after another
-and prints ``NAME: PASS in N s`` or a failure line for each, then ``formal:
-N passed, M failed``. ``make formal-NAME`` runs one proof, and the logs are
-kept in ``build/formal``. A proof passes only when SymbiYosys reports PASS.
-A counterexample, an induction that does not close, a time-out
-(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it.
+``make formal`` runs every ``.sby`` file in ``dv/formal`` as a make job
+of its own, the longest first, and prints ``NAME: PASS in N s, M CPU s``
+or a failure line for each, then ``formal: N passed, M failed``.
+``make formal-NAME`` runs one proof, and the logs are kept in
+``build/formal``. A proof passes only when the last line of SymbiYosys is
+``DONE (PASS``. A counterexample, an induction that does not close (SBY
+reports UNKNOWN), a cover statement that is not reached, a time-out
+(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it, and so
+does a proof that leaves no verdict. ``make ci`` runs ``make formal`` as
+one of its stages.
 
-``make formal`` is not part of ``make ci`` because of its run time, about 5
-minutes of one core on a loaded machine, most of it in the router packet
-proof and the shared-memory data proof. It should be run after any change
-to the power controller, the router, the shared memory, the event unit, the
-clock gate or the files in ``dv/formal``.
+Mutants
+-------
+
+A mutant is a one-line fault planted on purpose in a copy of the tree to
+check that a test notices it. These are deliberate test bugs. The RTL
+itself never carries one, and no switch in the product turns one on.
+
+``dv/scripts/mutants.py draw`` picks the lines. For each unit it lists the
+lines of logic in the unit's files that one of the fault operators applies
+to (comparisons, logic and arithmetic operators, bit constants and
+negations), outside the assertion blocks. It sorts them into control lines
+(conditions, states, handshakes, counters and credits, recognised by their
+names) and data lines, and picks the requested number of each with
+``shuf`` from a fixed random source. The operators are then tried in a
+shuffled order on the line, and the first one that changes it makes the
+fault. The script appends the new rows to ``dv/mutants/mutants.tsv``
+with the old text, the new text and the test that must catch it, so the
+table is never edited by hand. The rules for the table are:
+
+* The table is committed before any of its new rows is run.
+* A row leaves the table only when its mutant does not build or its line
+  is gone from the RTL.
+* Later draws only add rows.
+* At most two surviving mutants may be waived, each with its reason in
+  ``dv/mutants/waivers.tsv``.
+
+.. list-table:: Units and their tests
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - RTL files
+     - Test
+   * - ``core``
+     - ``rtl/core``
+     - ``make test-core``
+   * - ``counters``
+     - the counter lines of ``fm_core_csr.sv``
+     - ``make test-counters``
+   * - ``icache``
+     - ``rtl/icache``
+     - ``make test-icache``
+   * - ``vector``
+     - ``rtl/vector/fm_v*``
+     - ``make test-vector``
+   * - ``vlsu``
+     - ``rtl/vector/fm_vlsu*``
+     - ``make test-vector``
+   * - ``nlu``
+     - ``rtl/vector/fm_nlu*``
+     - ``make test-nlu``
+   * - ``tcdm``
+     - ``rtl/cluster/fm_tcdm*``
+     - ``make test-tcdm``
+   * - ``dma``
+     - ``rtl/cluster/fm_dma*``
+     - ``make test-dma``
+   * - ``ebp``
+     - ``rtl/cluster/fm_ebp*``
+     - ``make test-ebp``
+   * - ``power``
+     - ``fm_power.sv``, ``fm_clock_gate.sv``
+     - ``make test-power``
+   * - ``router``
+     - ``rtl/mesh/fm_router*``
+     - ``make test-router``
+   * - ``link``
+     - ``rtl/mesh/fm_link*``
+     - ``make test-memtile``
+   * - ``ni``
+     - ``rtl/cluster/fm_ni*``
+     - ``make test-memtile``
+   * - ``memtile``
+     - ``rtl/memtile``
+     - ``make test-memtile``
+   * - ``l2``
+     - ``fm_l2.sv``, ``fm_packet_mux.sv``
+     - ``make test-memtile``
+   * - ``axi``
+     - ``fm_axi_bridge.sv``
+     - ``make test-memtile``
+   * - ``common``
+     - ``fm_fifo.sv``, ``fm_rr_arbiter.sv``
+     - ``make test-memtile``
+   * - ``cluster``
+     - ``fm_cluster_periph.sv``, ``fm_cluster_demux.sv``
+     - top-level ``traffic`` on the small build
+   * - ``apb``
+     - ``fm_apb_regs.sv``
+     - top-level ``apb_registers`` on the small build
+   * - ``debug``
+     - ``rtl/top/fm_debug*``
+     - ``make test-debug``
+
+Units overlap where a unit was added to reach files that no earlier draw
+had hit (``vector`` and ``vlsu``, ``memtile`` and ``l2`` or ``axi``), and a
+line is never drawn twice. ``fm_cluster.sv``, ``fm_top.sv``, the packages
+and the RAM models have no unit, because they hold wiring, types and
+behavioural models of macros.
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` as a make
+job of its own. The job copies the tree without ``build`` and ``.git``,
+applies the row (following the old text if edits above it moved the line)
+and lints the copy with Verilator. It then copies the programs and the
+reference model, which do not depend on the RTL, and runs only the row's
+test in the copy with a recursive make. A test written
+``test-top-small:traffic`` runs the one top-level test ``traffic`` of
+that build. Each job prints one verdict, and ``make mutants`` ends with
+``mutants: N passed, M failed``. Only these verdicts pass:
+
+* killed: the test ran and counted more failures than the known issues
+  it lists;
+* survived and waived.
+
+A mutant that survives without a waiver, does not build, whose line is
+gone, whose test ends without its closing line or that runs past 2400 s
+of wall time (the test's own watchdog is a kill, the wall clock is not)
+fails the run. A survivor gets a new test, or ``eqy`` or ``mcy`` proves it
+equivalent, before it can pass.
+
+The one waiver is ``M18``, which sets the default of write-back's
+register-file enable. Every write-back path sets the enable itself, traps
+and halts clear it, and the remaining case is an interrupt bubble whose
+control word is zero, so the write goes to ``x0`` and no architectural
+state changes.
