@@ -775,12 +775,13 @@ The open items are listed once, under Known issues in the README.
 Continuous integration
 ----------------------
 
-``make ci`` is the test command of the README and of ``.ci/run``. Its four
-stages (elab, lint, test and mutants) run in one make with ``-k`` on
-``JOBS`` job slots. The tests start first, because the top-level
+``make ci`` is the test command of the README and of ``.ci/run``. Its five
+stages (elab, lint, test, formal and mutants) run in one make with ``-k``
+on ``JOBS`` job slots. The tests start first, because the top-level
 harnesses and their tests are the longest chain, and the mutants come last,
-so that the copies they compile find the unit models in the compiler cache. For every stage the run prints how long
-after the start it finished, and then the total. Every target prints a
+so that the copies they compile find the unit models in the compiler cache.
+The proofs fill the job slots while the long compiles run. For every stage
+the run prints how long after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
 these lines, for example ``ci: 212 passed, 3 failed``, and a target that
 ends without its line counts as one failure. The exit status is non-zero
