@@ -1,4 +1,5 @@
 // Top-level test cases
+#include "fm_debugger.h"
 #include "fm_test_util.h"
 
 #include <algorithm>
@@ -67,6 +68,16 @@ std::string test_apb_registers(Sim &sim, const Options &) {
     expect_error(true, apb_doorbell(kBuild.clusters), 0xF, "a write to DOORBELL of a missing cluster");
   }
   expect(kApbFetchEn, 0, "FETCH_EN at the end");
+
+  // DMI window: each access must be answered before the next one starts
+  Debugger debugger(sim);
+  debugger.activate();
+  for (const uint32_t value : {0x12345678u, 0x9ABCDEF0u}) {
+    debugger.write(kDmData0, value);
+    const uint32_t got = debugger.read(kDmData0);
+    if (got != value) throw TestFailure(format("data0 reads 0x%08x through the DMI window, expected 0x%08x", got, value));
+    ++checked;
+  }
   return format("%u register checks", checked);
 }
 
