@@ -2,8 +2,9 @@
 MUTANT_UNITS ?= cluster apb core router memtile tcdm nlu dma ebp icache power vector debug counters \
 	vlsu ni link l2 axi common
 ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
-MUTANT_IDS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list $(MUTANT_UNITS)))
+MUTANT_ROWS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list --tests $(MUTANT_UNITS)))
 endif
+MUTANT_IDS := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst =, ,$(row))))
 MUTANT_VERDICTS := $(patsubst %,$(BUILD)/mutants/%.verdict,$(MUTANT_IDS))
 
 # Each mutant is a job of its own. Its test runs in a copy of the tree with a
@@ -14,3 +15,12 @@ mutants: $(MUTANT_VERDICTS)
 
 $(MUTANT_VERDICTS): $(BUILD)/mutants/%.verdict: FORCE
 	@$(PYTHON) dv/scripts/mutants.py run-one --build $(BUILD) --make "$(MAKE)" $*
+
+# A mutant starts only after its test has run on the unchanged RTL here, so
+# that the copy finds every file it does not change in the compiler cache. A
+# unit test that fails holds back its mutants, which then fail for want of a
+# verdict. A top-level test (TARGET:NAME) waits for that one test's result.
+mutant_test = $(if $(findstring :,$(1)),$(BUILD)/harness/top-$(lastword $(subst -, ,$(firstword \
+	$(subst :, ,$(1)))))/$(lastword $(subst :, ,$(1))).result,$(1))
+$(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(firstword $(subst =, ,$(row))).verdict: | \
+	$(call mutant_test,$(lastword $(subst =, ,$(row))))))

@@ -302,10 +302,10 @@ def run(args):
 
 
 def list_ids(args):
-    """Mutant IDs of the units, in the order the units are given."""
+    """Mutant IDs of the units, in the order the units are given, with their tests if asked."""
     rows = selected_rows(args)
     rows.sort(key=lambda row: args.units.index(row["unit"]))
-    print(" ".join(row["id"] for row in rows))
+    print(" ".join(row["id"] + ("=" + row["test"] if args.tests else "") for row in rows))
     return 0
 
 
@@ -358,6 +358,7 @@ def main():
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     list_parser = sub.add_parser("list")
+    list_parser.add_argument("--tests", action="store_true")
     list_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     one_parser = sub.add_parser("run-one")
     one_parser.add_argument("--build", default="build")
