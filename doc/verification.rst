@@ -662,9 +662,12 @@ reference.
 
 The RTL is the only design the harness runs. Its own checkers (the AXI
 protocol and hold rules, the Q-channel handshake, the interrupt monitor and
-the watchdog) fire only when the RTL breaks a rule. Every row of the mutant
-table runs a unit test today, so no mutant yet shows these checkers
-catching a fault.
+the watchdog) fire only when the RTL breaks a rule. Four rows of the mutant
+table run a top-level test (see Mutants). ``M58`` and ``M59`` in the
+cluster's peripheral bus and data-port demultiplexer were caught by RTL
+assertions in ``traffic``, and ``M60`` and ``M61`` in the host registers
+by ``apb_registers``, whose check of two DMI window accesses in a row was
+added for ``M61``.
 
 Cover points
 ------------

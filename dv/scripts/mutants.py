@@ -309,8 +309,17 @@ def list_ids(args):
     return 0
 
 
+def dry_run():
+    """True under make -n, which still runs this recipe because it names $(MAKE)."""
+    flags = os.environ.get("MAKEFLAGS", "").split()
+    return bool(flags) and not flags[0].startswith("-") and "n" in flags[0]
+
+
 def run_single(args):
     """Run one mutant and leave its verdict in the build folder for report."""
+    if dry_run():
+        print(f"mutants: would run {args.id}")
+        return 0
     rows = [row for row in read_table() if row["id"] == args.id]
     path = verdict_path(args.build, args.id)
     os.makedirs(os.path.dirname(path), exist_ok=True)
