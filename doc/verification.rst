@@ -821,10 +821,13 @@ to compile each file once and to keep both cores busy:
   (``build/harness/top-large/NAME.result``), so the tests of both builds
   run as parallel jobs. Each prints its result line, and an unexpected
   failure also prints the tail of its log.
-* Every mutant is a make target of its own and runs its test in a copy of
-  the tree with a recursive make. A mutant counts as killed only when its
+* Every mutant is a make target of its own and runs only its own test in
+  a copy of the tree with a recursive make. It starts once that test has
+  run on the unchanged RTL, so that the copy finds every file the fault
+  does not change in the cache. A mutant counts as killed only when its
   test ran and reported more failures than the known issues it lists. A
   build error or a time-out is reported as such and fails the run.
+* Every formal proof is a make job of its own.
 * ``test-vector`` takes known issues from the same list. A check of the
   vector testbench that names itself in its failure line, as in
   ``(check dot_memory_rate)``, is known when the list has a line
@@ -833,117 +836,85 @@ to compile each file once and to keep both cores busy:
 Run time
 ~~~~~~~~
 
-The figures below were taken with ``taskset -c 0,1`` and ``JOBS=2`` on a
-machine with 8 cores that other work shared at the same time (load average
-20 to 40), so the wall times are several times what a machine of our own
-would give. The CPU time (user) is the better guide.
+Run times are given in CPU seconds (user and system), because the machine
+that measured them was shared with other work at a load of 25 to 30 on 8
+cores, which stretched wall times to two or three times the CPU time. Each
+recipe ran under a make ``SHELL`` wrapper that logged the CPU time of its
+children, so every model build, test, proof and mutant has a figure of its
+own. The compiler cache started empty, as in ``.ci/run`` on a clean
+checkout. On two free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
+time is about half the CPU time, because both job slots stay busy until
+the end, where the mutants and the top-level tests are many short jobs.
 
-.. list-table:: Before the rework, one target at a time
+.. list-table:: CPU time of ``make ci`` by stage
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 14 46
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make lint-large``
-     - 512 s
-     - 135 s
-     -
-   * - ``make lint-small``
-     - 77 s
-     - 24 s
-     -
-   * - ``make elab-small``
-     - 410 s
-     - 108 s
-     - run alone on one core
-   * - ``make elab-large``
-     - more than 49 min
-     - more than 10 min
-     - stopped in the check of the hierarchy
-   * - ``make test-icache``
-     - 51 s
-     - 41 s
-     -
-   * - ``make test-ebp``
-     - 121 s
-     - 52 s
-     -
-   * - ``make test-dma``
-     - 554 s
-     - 191 s
-     - simulation 0.3 s per seed
-   * - ``make test-core``
-     - 203 s
-     - 80 s
-     - simulation under 0.1 s per program
-   * - ``make test-csr``
-     - 60 s
-     - 25 s
-     -
-   * - ``make test-debug``
-     - 70 min
-     - 260 s
-     - 523 s of system time
+   * - Part
+     - CPU
+     - Source
+   * - elab (``elab-small``, ``elab-large``)
+     - 311 s
+     - measured (152 s and 159 s)
+   * - lint (both builds)
+     - 159 s
+     - earlier measurement (``lint-large`` 135 s, ``lint-small`` 24 s)
+   * - formal (9 proofs)
+     - 357 s
+     - measured, ``make -j2 formal``
+   * - test, unit bench builds other than the vector unit
+     - 1,407 s
+     - measured, from 14 s (``test-csr``) to 161 s (each of the two debug
+       benches)
+   * - test, vector unit bench builds
+     - 1,376 s
+     - measured (small 517 s, large 859 s)
+   * - test, top-level harness builds
+     - @harness s
+     - measured (small about 580 s, large @large s)
+   * - test, top-level tests
+     - @toptests s
+     - measured (small build 190 s for 65 tests, large @largetests s for 70)
+   * - test, reference model, programs and the unit test runs
+     - about 600 s
+     - estimated, the runs of the unit benches, ``test-refmodel`` and
+       ``test-nlu-accuracy`` were not measured in this run
+   * - mutants (58 rows)
+     - about 3,300 s
+     - estimated from the 16 new rows (20 to 87 s for the memory-tile
+       rows and 58 s for a top-level row, with a filled cache) and the
+       earlier figure of about 45 s for a core mutant
+   * - total
+     - about @total s
+     - @wall min on two free cores
 
-The other test targets and the mutants were not timed before the rework.
-Nearly all of the time above is the C++ compile of the models, and the
-simulations take seconds. Compiling the unit models at ``-O0`` was tried on
-``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
-1.3 s. At ``-O1`` instead of Verilator's default ``-Os`` the DMA testbench
-compiled in 96 s of CPU instead of 200 s and ran as fast (0.22 s against
-0.21 s per seed), so every model compiles at ``-O1``. The top-level harness
-and the vector and shared-memory testbenches already passed ``-O1`` in
-their own flags, and the NLU testbench keeps ``-O2`` because its test runs
-every 16-bit input.
+The largest single item is the vector unit testbench. Verilator inlines
+its test sequences into one coroutine of 107,000 lines
+(``Vtb_vector_tb_vector__1.cpp``, 7.8 MB), which takes 396 s (small) and
+692 s (large) to compile at ``-O1``. Compiled at ``-O0`` the large one
+took 71 s, and a seed of the small build then ran in 2.4 s instead of
+1.3 s. The two compiles are also the longest single jobs of the run. The
+next largest are the large build's Verilator run (280 s in one job) and
+the compiles of the two harnesses.
 
-.. list-table:: After the rework, targets timed so far
-   :header-rows: 1
-   :widths: 40 20 20 20
+The following changes were made for the run time. No check was dropped.
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make test-top-small JOBS=1``
-     - 82 min
-     - 415 s
-     - 566 s of system time, 15 tests
-   * - ``make test-icache test-router test-nlu JOBS=2``
-     - 199 s
-     - 193 s
-     -
-   * - ``make ci CI_STAGES=mutants MUTANT_UNITS=ebp JOBS=2``
-     - 115 s
-     - 112 s
-     - three mutants, empty cache
+* The formal proofs run as make jobs of their own and fill the job slots
+  while the long compiles run.
+* A mutant starts only after its test has run on the unchanged RTL, so its
+  copy finds the unit model in the compiler cache. Before, a mutant could
+  start while its unit's model was still compiling and compile it once
+  more. Two of the load-store mutants did so in the measurement run and
+  spent 1,261 s and 1,063 s instead of a few tens of seconds.
+* The rows of the cluster and host-register units run one top-level test
+  of the small build, which took 58 s of CPU for ``M61`` with a filled
+  cache, instead of both harnesses and every top-level test.
+* The mutant copies receive the programs, the reference model and the
+  random programs, which do not depend on the RTL.
 
-Checking only the flat design took ``make elab-small`` from 108 s to 65 s
-of CPU, but the check of each module finds undriven nets behind outputs that
-the flat design drops, so both checks stay on the small build.
-
-The whole ``make ci`` was first run on a clean checkout as ``.ci/run`` runs
-it, restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) while
-another Yosys job ran beside it. It took 23 min 26 s, and the large build's
-elaboration, one Yosys job of 23 min 24 s, set the time.
-
-With the merged elaboration, the ``-O1`` compiles and the tests started
-first, ``make ci JOBS=2`` was run on a clean checkout restricted to two cores
-(``taskset -c 0,1``) while a six-core CI run and a synthesis job used the
-other cores. It took 67 min 17 s, so the limit of 30 minutes is missed. That
-run was made on the commit before the load-store unit's abort fix, where
-``random_errors_1`` on the large build ran to its watchdog of 2,500,000
-cycles and ``random_errors_2`` stopped on an assertion. The test stage
-counts most of the time. The top-level suite now holds 70 tests on the
-large build and 65 on the small one. Of the parts timed one by one, the
-small build's harness compiled in 370 s of CPU, a core mutant took about
-45 s of CPU (38 mutants run in CI), and the large build's tests of the
-earlier suite took from under 1 s to 34 s of CPU each.
-
-On the commit with the abort fix, ``.ci/run`` on six cores
-(``taskset -c 2-7``) took 26 min 19 s, and its only failures were the
-listed known issues.
+The total misses the aim of 30 minutes. Two cuts lie outside the CI and
+mutant files. Compiling the vector testbench's sequence file at ``-O0``
+would save about 950 s. @idle
 
 Debug and counter tests
 -----------------------
@@ -1474,3 +1445,19 @@ register-file enable. Every write-back path sets the enable itself, traps
 and halts clear it, and the remaining case is an interrupt bubble whose
 control word is zero, so the write goes to ``x0`` and no architectural
 state changes.
+
+The 16 rows drawn for the load-store unit, the network interface, the
+links, the L2, the AXI bridge, the common blocks, the cluster peripherals
+and the host registers (``M46`` to ``M61``) were run with
+``make mutants MUTANT_UNITS="cluster apb vlsu ni link l2 axi common"``.
+Fifteen are killed. ``M61`` survived at first, because ``apb_registers``
+made no DMI access, and it is killed since that test reads ``data0`` back
+through two DMI accesses in a row. ``M47`` survives. It sets the reset
+value of the load-store generator's copy of the privilege mode
+(``priv_user_r``) to user mode. The copy follows ``i_priv_user`` from the
+first clock edge after reset, and an access reaches the PMP check only
+several enabled edges after it enters the unit, so the mutant looks
+equivalent. No proof exists yet. ``eqy`` matches the register in both
+netlists and cuts it, so it cannot see a reset value, and a sequential
+proof from reset has not been written. ``make mutants`` therefore fails
+on ``M47``. The 42 earlier rows were not run again after these changes.
