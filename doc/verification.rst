@@ -841,8 +841,9 @@ that measured them was shared with other work at a load of 25 to 30 on 8
 cores, which stretched wall times to two or three times the CPU time. Each
 recipe ran under a make ``SHELL`` wrapper that logged the CPU time of its
 children, so every model build, test, proof and mutant has a figure of its
-own. The compiler cache started empty, as in ``.ci/run`` on a clean
-checkout. On two free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
+own. Model builds started from an empty compiler cache, as in
+``.ci/run`` on a clean checkout, unless the table says otherwise. On two
+free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
 time is about half the CPU time, because both job slots stay busy until
 the end, where the mutants and the top-level tests are many short jobs.
 
@@ -870,11 +871,14 @@ the end, where the mutants and the top-level tests are many short jobs.
      - 1,376 s
      - measured (small 517 s, large 859 s)
    * - test, top-level harness builds
-     - @harness s
-     - measured (small about 580 s, large @large s)
+     - 2,834 s
+     - measured (small about 580 s, large 2,254 s, of which 280 s is
+       the Verilator run)
    * - test, top-level tests
-     - @toptests s
-     - measured (small build 190 s for 65 tests, large @largetests s for 70)
+     - about 1,140 s
+     - measured on the small build (190 s for 65 tests), estimated on the
+       large one (about 950 s for 70, five times the small build's figures
+       as in the first large tests)
    * - test, reference model, programs and the unit test runs
      - about 600 s
      - estimated, the runs of the unit benches, ``test-refmodel`` and
@@ -885,8 +889,14 @@ the end, where the mutants and the top-level tests are many short jobs.
        rows and 58 s for a top-level row, with a filled cache) and the
        earlier figure of about 45 s for a core mutant
    * - total
-     - about @total s
-     - @wall min on two free cores
+     - about 11,500 s
+     - about 96 min on two free cores at these rates
+
+CPU time itself grows on a loaded machine, where processes share caches
+and cores. The small harness took 370 s in an earlier and quieter
+measurement against about 580 s here. At that ratio the total is about
+7,300 s, or about 61 minutes on two free cores. Either way the run misses
+the aim of 30 minutes and is close to or above the limit of 60 minutes.
 
 The largest single item is the vector unit testbench. Verilator inlines
 its test sequences into one coroutine of 107,000 lines
@@ -896,6 +906,12 @@ took 71 s, and a seed of the small build then ran in 2.4 s instead of
 1.3 s. The two compiles are also the longest single jobs of the run. The
 next largest are the large build's Verilator run (280 s in one job) and
 the compiles of the two harnesses.
+
+Every model compiles at ``-O1`` instead of Verilator's default ``-Os``.
+At ``-O1`` the DMA testbench compiled in 96 s instead of 200 s and ran as
+fast, while ``-O0`` made each seed of ``test-csr`` take 8.5 s instead of
+1.3 s, so ``-O0`` suits only code that runs little, such as the vector
+testbench's sequences.
 
 The following changes were made for the run time. No check was dropped.
 
@@ -912,9 +928,23 @@ The following changes were made for the run time. No check was dropped.
 * The mutant copies receive the programs, the reference model and the
   random programs, which do not depend on the RTL.
 
-The total misses the aim of 30 minutes. Two cuts lie outside the CI and
-mutant files. Compiling the vector testbench's sequence file at ``-O0``
-would save about 950 s. @idle
+Three cuts lie outside the CI and mutant files and were left to the
+owners of those files:
+
+* Compiling the vector testbench's sequence file at ``-O0`` would save
+  about 950 s. The file cannot use the models' precompiled header at
+  another optimisation level, so its rule needs its own flags.
+* Six tests make up 58% of the small build's 190 s of top-level tests:
+  ``vector_ops``, ``random_errors_1``, ``random_1``, ``vector_memory``,
+  ``random_2`` and ``qchannel_barrier_dma``. Of the tests that mostly
+  wait, ``serial_store`` spends most of its 86,000 cycles on write
+  responses that the DRAM model delays by 200 to 250 cycles on purpose,
+  and ``qchannel_barrier_dma`` repeats its run 83 times. The large build
+  runs each of them about five times slower.
+* A mutant's test builds every configuration its target covers, two for
+  the vector unit, the shared memory and the debug module. Running a
+  mutant on one configuration would halve those rows, but it would no
+  longer run the whole test the row names.
 
 Debug and counter tests
 -----------------------
