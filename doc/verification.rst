@@ -1451,7 +1451,9 @@ and the RAM models have no unit, because they hold wiring, types and
 behavioural models of macros.
 
 ``make mutants`` runs every row of the units in ``MUTANT_UNITS`` as a make
-job of its own. The job copies the tree without ``build`` and ``.git``,
+job of its own. A job starts once the row's test has run on the unchanged
+RTL, so that its copy finds every file the fault does not change in the
+compiler cache. It copies the tree without ``build`` and ``.git``,
 applies the row (following the old text if edits above it moved the line)
 and lints the copy with Verilator. It then copies the programs and the
 reference model, which do not depend on the RTL, and runs only the row's
