@@ -6,7 +6,7 @@
 module fm_power_formal
   import fm_pkg::*;
 #(
-    parameter  int DRAIN_LIMIT = 4096,
+    parameter int DRAIN_LIMIT = 4096,
     localparam int CORES = LARGE_CORES,
     localparam int RESET_CYCLES = 4,
     localparam int EXIT_CYCLES = 1,
@@ -223,7 +223,7 @@ module fm_power_formal
   logic [COUNT_W-1:0] count;
 
   assign qstate = u_power.qstate_r;
-  assign count = u_power.count_r;
+  assign count  = u_power.count_r;
 
   a_count_idle :
   assert property (@(posedge i_clk) !reset_seen_r ||

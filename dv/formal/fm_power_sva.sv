@@ -40,13 +40,26 @@ module fm_power_sva #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) deny_seen_r |-> o_qaccept_n);
 
   a_release_after_two :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $rose(o_qaccept_n) |-> $past(i_qreq_n) && $past(i_qreq_n, 2) && !$past(i_qreq_n, 3));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_qaccept_n
+  ) |-> $past(
+      i_qreq_n
+  ) && $past(
+      i_qreq_n, 2
+  ) && !$past(
+      i_qreq_n, 3
+  ));
 
   a_release_in_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      $past(i_qreq_n) && $past(i_qreq_n, 2) && !$past(i_qreq_n, 3) && !$past(o_qaccept_n) |->
-      o_qaccept_n);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(
+      i_qreq_n
+  ) && $past(
+      i_qreq_n, 2
+  ) && !$past(
+      i_qreq_n, 3
+  ) && !$past(
+      o_qaccept_n
+  ) |-> o_qaccept_n);
 
 endmodule
 
