@@ -875,10 +875,10 @@ the end, where the mutants and the top-level tests are many short jobs.
      - measured (small about 580 s, large 2,254 s, of which 280 s is
        the Verilator run)
    * - test, top-level tests
-     - about 1,140 s
+     - about 690 s
      - measured on the small build (190 s for 65 tests), estimated on the
-       large one (about 950 s for 70, five times the small build's figures
-       as in the first large tests)
+       large one (about 500 s for 70, since its first 23 tests took 79 s,
+       2.6 times their small-build figures)
    * - test, reference model, programs and the unit test runs
      - about 600 s
      - estimated, the runs of the unit benches, ``test-refmodel`` and
@@ -889,13 +889,13 @@ the end, where the mutants and the top-level tests are many short jobs.
        rows and 58 s for a top-level row, with a filled cache) and the
        earlier figure of about 45 s for a core mutant
    * - total
-     - about 11,500 s
-     - about 96 min on two free cores at these rates
+     - about 11,000 s
+     - about 92 min on two free cores at these rates
 
 CPU time itself grows on a loaded machine, where processes share caches
 and cores. The small harness took 370 s in an earlier and quieter
 measurement against about 580 s here. At that ratio the total is about
-7,300 s, or about 61 minutes on two free cores. Either way the run misses
+7,000 s, or about 58 minutes on two free cores. Either way the run misses
 the aim of 30 minutes and is close to or above the limit of 60 minutes.
 
 The largest single item is the vector unit testbench. Verilator inlines
@@ -940,7 +940,7 @@ owners of those files:
   wait, ``serial_store`` spends most of its 86,000 cycles on write
   responses that the DRAM model delays by 200 to 250 cycles on purpose,
   and ``qchannel_barrier_dma`` repeats its run 83 times. The large build
-  runs each of them about five times slower.
+  runs them two to six times slower.
 * A mutant's test builds every configuration its target covers, two for
   the vector unit, the shared memory and the debug module. Running a
   mutant on one configuration would halve those rows, but it would no
