@@ -23,10 +23,19 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
+# Coverage
+# Every simulation model is built with line, branch and cover-point coverage,
+# and every run of make test writes its data file under $(COVERAGE_DATA),
+# which make coverage merges. COVERAGE=0 builds the models without it.
+COVERAGE ?= 1
+VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_DATA := $(BUILD)/coverage/data
+coverage_file = +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+
 # Every Verilator rule writes the model first and then compiles it with a
 # recursive make, instead of --build, so that the compile takes its jobs
 # from this make's job server rather than starting a fixed number of its own.
-VERILATOR_BINARY := --main --exe --timing
+VERILATOR_BINARY := --main --exe --timing $(VERILATOR_COVERAGE)
 
 # The models compile at -O1 instead of Verilator's default -Os, which halves
 # the compile time and runs the unit tests as fast. Models that pass their own

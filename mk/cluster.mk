@@ -19,10 +19,11 @@ $(CLUSTER_BUILD)/$(1)/Vtb_$(1): $(2) dv/tb/$(1)/tb_$(1).sv $(wildcard rtl/common
 		>> $(CLUSTER_BUILD)/$(1)/build.log 2>&1 || (tail -n 30 $(CLUSTER_BUILD)/$(1)/build.log; exit 1)
 
 test-$(1): $(CLUSTER_BUILD)/$(1)/Vtb_$(1)
+	@mkdir -p $(COVERAGE_DATA)/$(1)
 	@pass=0; fail=0; \
 	for seed in $(CLUSTER_SEEDS); do \
 	  if $(CLUSTER_BUILD)/$(1)/Vtb_$(1) +verilator+rand+reset+2 +verilator+seed+$$$$seed +seed=$$$$seed \
-	      > $(CLUSTER_BUILD)/$(1)/seed$$$$seed.log 2>&1; then pass=$$$$((pass + 1)); \
+	      $(call coverage_file,$(1)/$$$$seed) > $(CLUSTER_BUILD)/$(1)/seed$$$$seed.log 2>&1; then pass=$$$$((pass + 1)); \
 	  else fail=$$$$((fail + 1)); echo "$(1): seed $$$$seed failed, see $(CLUSTER_BUILD)/$(1)/seed$$$$seed.log"; \
 	    grep -m 5 -E "ERROR|FAIL|Assertion|watchdog" $(CLUSTER_BUILD)/$(1)/seed$$$$seed.log; fi; \
 	  grep -E "^$(1): " $(CLUSTER_BUILD)/$(1)/seed$$$$seed.log | sed "s/^/  seed $$$$seed /"; \

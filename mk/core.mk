@@ -49,6 +49,7 @@ $(SW_BUILD)/core_random/%.elf: $(CORE_RANDOM_ROOT)/core_random/%.S $(CORE_SW_DEP
 test-core: $(CORE_SIM) $(CORE_ELFS) $(CORE_RANDOM_ELFS)
 	$(PYTHON) dv/tb/core/run_core_tests.py $(CORE_CASES) $(CORE_RANDOM_CASES) --sim $(CORE_SIM) \
 		--sw $(SW_BUILD) --work $(CORE_BUILD)/tests --seeds $(CORE_SEEDS) --jobs $(JOBS) \
+		--coverage $(COVERAGE_DATA)/core \
 		--cases-root dv/tests/cases --cases-root $(CORE_RANDOM_ROOT)
 
 TEST_TARGETS += test-core

@@ -22,11 +22,12 @@ $(CSR_BUILD)/$(1)/V$(2): $(CSR_RTL) dv/tb/csr/$(2).sv mk/csr.mk
 		>> $(CSR_BUILD)/$(1)/build.log 2>&1 || (tail -40 $(CSR_BUILD)/$(1)/build.log; exit 1)
 
 test-$(1): $(CSR_BUILD)/$(1)/V$(2)
+	@mkdir -p $(COVERAGE_DATA)/$(1)
 	@passed=0; failed=0; \
 	for seed in $(CSR_SEEDS); do \
 	  log=$(CSR_BUILD)/$(1)/seed$$$$seed.log; \
 	  timeout 120 $(CSR_BUILD)/$(1)/V$(2) +seed=$$$$seed +verilator+rand+reset+2 \
-	    +verilator+seed+$$$$seed > $$$$log 2>&1; \
+	    +verilator+seed+$$$$seed $(call coverage_file,$(1)/$$$$seed) > $$$$log 2>&1; \
 	  status=$$$$?; \
 	  line=$$$$(grep -E '^$(2): [0-9]+ passed' $$$$log | tail -1); \
 	  grep -E '^FAIL|Assertion' $$$$log | head -10; \

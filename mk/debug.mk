@@ -27,12 +27,14 @@ $(DEBUG_BUILD)/%/tb: $(DEBUG_RTL) $(DEBUG_TB) mk/debug.mk
 
 # A run that crashes, trips an assertion or times out counts as one failure
 test-debug: $(DEBUG_BUILD)/large/tb $(DEBUG_BUILD)/small/tb
+	@mkdir -p $(COVERAGE_DATA)/debug
 	@passed=0; failed=0; \
 	for config in large small; do \
 	  for seed in $(DEBUG_SEEDS); do \
 	    log=$(DEBUG_BUILD)/$$config.seed$$seed.log; \
 	    timeout $(DEBUG_SIM_TIMEOUT) $(DEBUG_BUILD)/$$config/tb \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1; \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	      $(call coverage_file,debug/$$config-$$seed) > $$log 2>&1; \
 	    status=$$?; \
 	    line=$$(grep -E '^tb_debug: [0-9]+ passed, [0-9]+ failed' $$log | tail -1); \
 	    if [ $$status -ne 0 ] || [ -z "$$line" ]; then \

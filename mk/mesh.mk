@@ -17,12 +17,14 @@ TEST_TARGETS += test-router test-memtile
 # line for $(1). A run that crashes, trips an assertion or times out counts
 # as one failure.
 define mesh_run
+	@mkdir -p $(COVERAGE_DATA)/$(1)
 	@passed=0; failed=0; \
 	for bench in $(2); do \
 	  for seed in $(MESH_SEEDS); do \
 	    log=$(MESH_BUILD)/$$bench.seed$$seed.log; \
 	    timeout $(MESH_SIM_TIMEOUT) $(MESH_BUILD)/$$bench/tb \
-	      +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1; \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	      $(call coverage_file,$(1)/$$bench-$$seed) > $$log 2>&1; \
 	    status=$$?; \
 	    line=$$(grep -E '^tb_[a-z]+: [0-9]+ passed, [0-9]+ failed' $$log | tail -1); \
 	    if [ $$status -ne 0 ] || [ -z "$$line" ]; then \

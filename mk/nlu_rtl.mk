@@ -21,11 +21,12 @@ $(NLU_RTL_BUILD)/Vtb_nlu: $(NLU_RTL_SOURCES) $(NLU_RTL_MODEL) dv/model/fm_nlu_mo
 
 # Each seed also randomizes every flop at time zero
 test-nlu: $(NLU_RTL_BUILD)/Vtb_nlu
+	@mkdir -p $(COVERAGE_DATA)/nlu
 	@passed=0; failed=0; status=0; \
 	for seed in $(NLU_RTL_SEEDS); do \
 	  log=$(NLU_RTL_BUILD)/seed$$seed.log; \
 	  $(NLU_RTL_BUILD)/Vtb_nlu +seed=$$seed +verilator+rand+reset+2 +verilator+seed+$$seed \
-	    > $$log 2>&1 || status=1; \
+	    $(call coverage_file,nlu/$$seed) > $$log 2>&1 || status=1; \
 	  line=$$(grep -E '^nlu: [0-9]+ passed' $$log | tail -1); \
 	  if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
 	  grep -E 'FAIL|Error|Assertion' $$log | head -20; \

@@ -20,10 +20,12 @@ $(POWER_BUILD)/tb/Vtb_power: $(POWER_SOURCES) dv/tb/power/tb_power.sv
 
 # A seed passes only with its PASS line, so a crash or watchdog counts as a failure
 test-power: $(POWER_BUILD)/tb/Vtb_power
+	@mkdir -p $(COVERAGE_DATA)/power
 	@pass=0; fail=0; \
 	for seed in $(POWER_SEEDS); do \
 	  log=$(POWER_BUILD)/seed$$seed.log; \
-	  timeout 120 $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed > $$log 2>&1; \
+	  timeout 120 $< +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    $(call coverage_file,power/$$seed) > $$log 2>&1; \
 	  if grep -q "^power: seed $$seed PASS" $$log; then pass=$$((pass + 1)); \
 	  else fail=$$((fail + 1)); echo "power: seed $$seed failed, see $$log"; \
 	    grep -m 8 -E "ERROR|Assertion|watchdog|%Error" $$log; fi; \

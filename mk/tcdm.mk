@@ -24,12 +24,13 @@ $(TCDM_BUILD)/%/Vtb_tcdm: $(TCDM_RTL) $(TCDM_TB) mk/tcdm.mk
 
 # Each seed also randomizes every flop and the SRAM contents at time zero
 test-tcdm: $(foreach config,$(TCDM_CONFIGS),$(TCDM_BUILD)/$(config)/Vtb_tcdm)
+	@mkdir -p $(COVERAGE_DATA)/tcdm
 	@passed=0; failed=0; status=0; \
 	for config in $(TCDM_CONFIGS); do \
 	  for seed in $(TCDM_SEEDS); do \
 	    log=$(TCDM_BUILD)/$$config/seed$$seed.log; \
 	    $(TCDM_BUILD)/$$config/Vtb_tcdm +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	      +verilator+seed+$$seed $(call coverage_file,tcdm/$$config-$$seed) > $$log 2>&1 || status=1; \
 	    line=$$(grep -E '^tcdm: [0-9]+ passed' $$log | tail -1); \
 	    if [ -z "$$line" ]; then status=1; tail -20 $$log; line="tcdm: 0 passed, 1 failed"; fi; \
 	    grep -E 'FAIL|Error|Assertion' $$log | head -20; \

@@ -73,7 +73,7 @@ TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 TOP_MODEL_LIB := $(REFMODEL_BUILD)/libfm_model.a
 
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut
+	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut $(VERILATOR_COVERAGE)
 top_small_large := 0
 top_small_small := 1
 top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
@@ -125,10 +125,11 @@ TOP_RESULTS_large := $(patsubst %,$(TOP_BUILD)/top-large/%.result,$(TOP_TESTS_la
 TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/top-small/%.result,$(TOP_TESTS_small))
 
 define top_run_one
-	@mkdir -p $(@D)/cover
-	@log=$(@D)/$*.log; cover=$(@D)/cover/$*.txt; rm -f $@ $$cover; \
+	@mkdir -p $(@D)/cover $(COVERAGE_DATA)/top-$(1)
+	@log=$(@D)/$*.log; cover=$(@D)/cover/$*.txt; rm -f $@ $$cover $(COVERAGE_DATA)/top-$(1)/$*.dat; \
 	if $(@D)/Vfm_dut +test=$* +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
-	    +cover=$$cover +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
+	    +cover=$$cover $(call coverage_file,top-$(1)/$*) \
+	    +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
 	    && grep -qE "^top $(1) $* seed=[0-9]+: PASS" $$log; then verdict=pass; \
 	elif grep -qE "^top $(1) $*( |$$)" $(TOP_KNOWN_FAILURES); then verdict=known; \
 	else verdict=fail; fi; \

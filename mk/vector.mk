@@ -33,12 +33,13 @@ $(foreach config,$(VECTOR_CONFIGS),$(eval $(call vector_build,$(config))))
 VECTOR_KNOWN_FAILURES := dv/tests/known_failures.txt
 
 test-vector: $(foreach config,$(VECTOR_CONFIGS),$(VECTOR_BUILD)/$(config)/Vtb_vector)
+	@mkdir -p $(COVERAGE_DATA)/vector
 	@passed=0; failed=0; known=0; status=0; \
 	for config in $(VECTOR_CONFIGS); do \
 	  for seed in $(VECTOR_SEEDS); do \
 	    log=$(VECTOR_BUILD)/$$config/seed$$seed.log; \
 	    $(VECTOR_BUILD)/$$config/Vtb_vector +seed=$$seed +verilator+rand+reset+2 \
-	      +verilator+seed+$$seed > $$log 2>&1; run_status=$$?; \
+	      +verilator+seed+$$seed $(call coverage_file,vector/$$config-$$seed) > $$log 2>&1; run_status=$$?; \
 	    line=$$(grep -E '^vector: [0-9]+ passed' $$log | tail -1); \
 	    if [ -z "$$line" ]; then status=1; tail -20 $$log; fi; \
 	    grep -E 'FAIL|Assertion|rate|softmax row|requantize|load behind a store' $$log | head -20 | sed "s/^/$$config seed $$seed: /"; \

@@ -89,6 +89,9 @@ int main(int argc, char **argv) {
                   static_cast<unsigned long long>(sim.env.error_count - sim.env.errors.size()));
     }
     write_cover(options, sim);
+#if VM_COVERAGE
+    context.coveragep()->write();
+#endif
   }
   std::printf("%s: %s %s\n", label.c_str(), passed ? "PASS" : "FAIL", details.c_str());
   return passed ? 0 : 1;

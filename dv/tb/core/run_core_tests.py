@@ -94,6 +94,8 @@ def run_case(case, args):
         log = work / f"rtl.{seed}.commits"
         command = [args.sim, f"+image={image}", f"+log={log}", f"+seed={seed}",
                    f"+verilator+seed+{seed}", "+verilator+rand+reset+2"] + extra
+        if args.coverage:
+            command.append(f"+verilator+coverage+file+{args.coverage}/{name.replace('/', '.')}.{seed}.dat")
         status = run(command, work / f"rtl.{seed}.out", SIM_TIMEOUT)
         output = (work / f"rtl.{seed}.out").read_text(errors="replace")
         if status is None:
@@ -146,7 +148,10 @@ def main():
     parser.add_argument("--work", required=True, help="folder for logs")
     parser.add_argument("--seeds", type=lambda text: [int(seed) for seed in text.split(",")], default=[1, 2])
     parser.add_argument("--jobs", "-j", type=int, default=2)
+    parser.add_argument("--coverage", help="folder for the coverage data of each run")
     args = parser.parse_args()
+    if args.coverage:
+        pathlib.Path(args.coverage).mkdir(parents=True, exist_ok=True)
 
     roots = [pathlib.Path(root).resolve() for root in args.cases_root or ["dv/tests/cases"]]
     cases = []
