@@ -93,6 +93,9 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
                                output[index] / 32768.0, exact, error));
     }
     worst = std::max(worst, error);
+    if (std::all_of(rows[r].begin(), rows[r].end(), [&](int16_t value) { return value == rows[r][0]; })) {
+      ++sim.dram.cover["softmax_row_all_max"];
+    }
   }
 
   // The figure is the warm row, the cold one is reported beside it
