@@ -98,17 +98,18 @@ clean:
 # The README's test command, run by continuous integration. All stages run
 # in one make on $(JOBS) job slots, with -k so that every test runs to its
 # result. The tests start first, because the top-level harnesses and their
-# tests are the longest chain, and the mutants come last, so that their
-# copies find the unit models in the compiler cache. Each stage prints how
-# long after the start it finished. Every target prints a closing line
+# tests are the longest chain. Coverage merges the data their runs wrote.
+# The mutants come last, so that their copies find the unit models in the
+# compiler cache. Each stage prints how long after the start it finished. Every target prints a closing line
 # "NAME: N passed, M failed", and a missing line counts as one failure.
 CI_LOG := $(BUILD)/ci
-CI_STAGES := elab lint test mutants
-CI_ORDER := test elab lint mutants
+CI_STAGES := elab lint test coverage mutants
+CI_ORDER := test coverage elab lint mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
 ci_results_mutants := mutants
+ci_results_coverage := coverage
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 
