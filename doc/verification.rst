@@ -666,12 +666,113 @@ the watchdog) fire only when the RTL breaks a rule. Every row of the mutant
 table runs a unit test today, so no mutant yet shows these checkers
 catching a fault.
 
-Cover points
-------------
+Coverage
+--------
 
-The harness appends counts to ``cover.txt`` in each build folder, one line
-per test and point. The goal is at least one hit per point over
-``test-top``, except where the table says otherwise.
+Every Verilator model of ``make test`` is built with line, branch and
+cover-point coverage (``--coverage-line --coverage-user``), and every run
+writes its counts to a data file of its own under ``build/coverage/data``,
+in one folder per test target (``top-large``, ``top-small``, ``core``,
+``vector`` and so on). ``make coverage`` needs those test targets to have
+passed in the same make, merges the files with ``verilator_coverage``,
+applies the exclusions and checks the targets and the cover points with
+``dv/scripts/coverage_report.py``. ``make ci`` runs it as its own stage
+after the tests, so no model is built twice. With ``COVERAGE=0`` the models
+are built without coverage and ``make coverage`` fails.
+
+Verilator counts a line point for each block of statements (the body of a
+process, an ``if`` or ``else`` arm, a ``case`` item) and a branch point for
+each arm of an ``if`` and of a conditional operator. Continuous assignments
+carry no point, and the figures count points, not source lines. A point is
+hit when any instance of its code in any model hit it, so the unit
+testbenches and the top-level runs add up. Only the files under ``rtl/``
+count, never the testbenches and harness.
+
+The target is 90% of the line points and 90% of the branch points, for
+every unit and in total. The closing line ``coverage: N passed, M failed``
+counts the line and the branch figure of every unit and of the total, every
+cover point with a goal, and every exclusion that no longer matches a
+point. ``build/coverage/summary.txt`` keeps the report,
+``build/coverage/misses.txt`` lists every point that was not hit with its
+unit, file and line, and ``build/coverage/annotated`` holds the sources
+annotated by ``verilator_coverage``, which is where a gap is read.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv``: a file pattern,
+a line or line range, the kind of point (line, branch or all) and the
+reason. A gap is closed by a test. Only code that no port can reach is
+excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Files
+     - Lines
+     - Reason
+   * - ``rtl/*``
+     - between ```ifndef SYNTHESIS`` and its ```else`` or ```endif``
+     - Concurrent assertions and assumptions. Their points are the failure
+       actions, which run only when the RTL breaks a rule.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the plan are either cover properties, which Verilator
+counts in the same data files, or counts of the top-level harness, where
+the event is only visible at the ports. ``dv/coverage/cover_points.tsv``
+lists every point with its goal (at least one hit unless the table says
+otherwise). A point that is missing from the data or below its goal fails
+``make coverage``, and so does a cover property that the list does not
+name. Points whose outcomes are all legal are marked ``recorded`` and only
+reported.
+
+The cover properties sit in ``dv/harness/fm_dv_cover_nlu.sv`` and
+``dv/harness/fm_dv_cover_cluster.sv``, which ``fm_dv_cover_bind.sv`` binds
+into every ``fm_nlu`` and ``fm_cluster`` of both top-level builds, and into
+the NLU of the NLU testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Point
+     - Meaning
+   * - ``nlu_exp_at_maximum``
+     - A ``vexp`` element equal to its scalar, as for every element of a
+       softmax row whose elements all equal the maximum
+   * - ``nlu_rsqrt_zero_variance``, ``nlu_rsqrtmul_zero_variance``
+     - LayerNorm with zero variance, for ``vrsqrt`` and ``vrsqrtmul``
+   * - ``nlu_rsqrt_top_bit``, ``nlu_rsqrtmul_top_bit``
+     - A variance with its leading one in bit 31
+   * - ``nlu_gelu_at_minus_3``, ``nlu_gelu_at_minus_2_1``,
+       ``nlu_gelu_at_minus_0_75``, ``nlu_gelu_at_0``, ``nlu_gelu_at_0_5``,
+       ``nlu_gelu_at_3``
+     - A GELU input exactly at a breakpoint
+   * - ``nlu_gelu_most_negative``, ``nlu_gelu_most_positive``
+     - GELU of ``0x8000`` and ``0x7FFF``, the saturating ends of the Q3.12
+       input
+   * - ``cluster_lanes_on_one_bank``
+     - Every lane port of one core requesting the same bank in one cycle.
+       The point does not tell a strided access from an indexed one, but
+       the tests that reach it from the top level are the strided accesses
+       of ``vector_chain`` and ``mesh_bank`` and the 128-byte strides of the
+       random programs.
+   * - ``cluster_release_with_dma_done``, ``cluster_release_with_qreq``
+     - The last arrival at a barrier in the cycle of a DMA completion
+       event, and in the cycle in which QREQn is first seen low
+   * - ``cluster_release_with_dma_done_and_qreq``
+     - All three in one cycle
+   * - ``softmax_row_all_max`` (harness)
+     - A softmax row whose elements all equal the maximum, counted in
+       ``softmax_equal`` once the row has passed its checks
+
+The harness appends its counts to ``cover.txt`` in each build folder, one
+line per test and point, and ``make coverage`` reads the per-test files in
+``build/harness/top-*/cover``. Counts are added over tests and builds,
+except the ``_max`` points, which take the largest value.
 
 .. list-table::
    :header-rows: 1
@@ -697,28 +798,35 @@ per test and point. The goal is at least one hit per point over
      - Block reset with AXI transactions in flight
    * - ``trap_cause_N``, ``trap_vstart_nonzero``, ``posted_store_interrupts``
      - Traps logged by the random programs, vector faults after the first
-       element, and failed posted stores
+       element, and failed posted stores. The goals are the causes that
+       the generator aims at: 2 (illegal instruction), 4 and 6 (misaligned
+       load and store), 5 (load access fault) and 11 (``ecall``).
+       Other causes are reported only.
    * - ``q_accept_C``, ``q_deny_C``, ``irq_rise_C``
-     - Q-channel accepts and denies and interrupt rises per cluster
+     - Q-channel accepts and denies and interrupt rises per cluster, for
+       every cluster of the large build
    * - ``vector_q_offset_NNN_accept``, ``vector_q_offset_NNN_deny``
      - Answer to a request NNN cycles after the doorbell in
-       ``qchannel_vector``
+       ``qchannel_vector`` (in ``cover.txt`` only, since both answers are
+       legal)
    * - ``vector_q_accept_after_drain``
      - Accepts that waited for queued vector work
    * - ``barrier_dma_arrival_N``
      - Arrival offsets around the DMA completion, counted from the first
-       offset inside the bracket (goal: one hit each from -1 to one past
-       the bracket)
+       offset inside the bracket. The test itself fails unless every offset
+       from -1 to one past the bracket is hit, and ``make coverage`` checks
+       -1, +0 and +1.
    * - ``barrier_dma_request_NN``
      - Request shifts swept across each bracketed arrival (goal: every
-       shift from 00 to 15 once per bracketed offset)
+       shift from 00 to 15)
    * - ``remote_access_qactive``
      - QACTIVE raised by remote accesses to a stopped cluster. The
        interface specification does not require it, so it is recorded only.
    * - ``vector_dma_pending_polls_C``
      - Status reads in ``vector_chain`` that found a DMA copy of cluster C
        still pending when core 0 waited for it, which shows that the DMA
-       writes overlapped the contention rounds
+       writes overlapped the contention rounds (goal for clusters 0, 1 and
+       3, the clusters that run the program in either build)
    * - ``order_read_after_write_response``
      - Reads of a racing word in ``mesh_order`` that the AXI bridge let
        through within 8 cycles of the write response to that word, so
@@ -775,10 +883,11 @@ The open items are listed once, under Known issues in the README.
 Continuous integration
 ----------------------
 
-``make ci`` is the test command of the README and of ``.ci/run``. Its four
-stages (elab, lint, test and mutants) run in one make with ``-k`` on
-``JOBS`` job slots. The tests start first, because the top-level
-harnesses and their tests are the longest chain, and the mutants come last,
+``make ci`` is the test command of the README and of ``.ci/run``. Its five
+stages (elab, lint, test, coverage and mutants) run in one make with ``-k``
+on ``JOBS`` job slots. The tests start first, because the top-level
+harnesses and their tests are the longest chain. Coverage follows them,
+because it reads the data their runs wrote. The mutants come last,
 so that the copies they compile find the unit models in the compiler cache. For every stage the run prints how long
 after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
