@@ -697,6 +697,68 @@ point. ``build/coverage/summary.txt`` keeps the report,
 unit, file and line, and ``build/coverage/annotated`` holds the sources
 annotated by ``verilator_coverage``, which is where a gap is read.
 
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cost was measured on a few models built twice from one commit, with the
+compiler cache off, and on runs of their tests. The machine was shared with
+other work (load average 20 to 28 on 8 cores), so only the CPU figures
+(user plus system) mean anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Model and run
+     - Without coverage
+     - With coverage
+     - Increase
+   * - Top-level harness, small build, compile
+     - 694 s
+     - 1674 s
+     - 141%
+   * - ``tiles`` on it, one run
+     - 4.8 s
+     - 8.8 s
+     - 84%
+   * - ``softmax_random`` on it, one run
+     - 0.27 s
+     - 1.48 s
+     - 1.2 s
+   * - ``tb_tcdm``, both configurations, compile
+     - 222 s
+     - 247 s
+     - 11%
+   * - ``make test-tcdm``, six runs
+     - 10.0 s
+     - 15.8 s
+     - 58%
+   * - ``tb_core_csr``, compile
+     - 29.7 s
+     - 44.4 s
+     - 50%
+   * - ``make test-csr``, three runs
+     - 4.1 s
+     - 4.4 s
+     - 6%
+   * - ``tb_power``, compile
+     - 54 s
+     - 74 s
+     - 37%
+   * - ``make test-power``, three runs
+     - 3.0 s
+     - 4.9 s
+     - 65%
+
+A second build of every model without coverage would cost the whole
+compile again, which is more than the instrumentation adds, so the test
+models are built once, with coverage. The top-level harness pays the most
+because Verilator registers every point of a module in one cold function
+per module, and the small build's ``fm_cluster`` alone has about 10,800 of
+them in one function, which compiles at ``-O1`` for minutes. The fixed
+second of ``softmax_random`` is the registration at start and the writing
+of the data file (about 590 KB per top-level run).
+
 Exclusions
 ~~~~~~~~~~
 
