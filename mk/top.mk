@@ -72,11 +72,15 @@ TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 # link the library that test-refmodel builds anyway
 TOP_MODEL_LIB := $(REFMODEL_BUILD)/libfm_model.a
 
+# The harness code and the model's cycle code compile at -O1 through
+# VERILATOR_MAKEFLAGS. The model's cold code (construction, the first settle
+# and the registration of every coverage point) compiles at -O0, because at
+# -O1 the coverage registration of one cluster takes minutes.
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut $(VERILATOR_COVERAGE)
 top_small_large := 0
 top_small_small := 1
-top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
+top_cflags = -std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
 	-DFM_SMALL=$(top_small_$(1))
 top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_commit_monitor.sv \
 	fm_dv_vector_store_monitor.sv fm_dv_trace_bind.sv))
@@ -98,7 +102,7 @@ $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cov
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
-	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) OPT_SLOW=-O0 \
 		>> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
 
