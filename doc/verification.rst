@@ -755,7 +755,11 @@ compile again, which is more than the instrumentation adds, so the test
 models are built once, with coverage. The top-level harness pays the most
 because Verilator registers every point of a module in one cold function
 per module, and the small build's ``fm_cluster`` alone has about 10,800 of
-them in one function, which compiles at ``-O1`` for minutes. The fixed
+them in one function. That file took more than 8 minutes of CPU at
+``-O1`` and 15 s at ``-O0``, so the top-level build now compiles the
+model's cold code (construction, the first settle and this registration)
+at ``-O0``. The compile figures above are from ``-O1``, and the whole
+harness has not yet been timed with the change. The fixed
 second of ``softmax_random`` is the registration at start and the writing
 of the data file (about 590 KB per top-level run).
 
