@@ -782,6 +782,115 @@ excluded.
      - between ```ifndef SYNTHESIS`` and its ```else`` or ```endif``
      - Concurrent assertions and assumptions. Their points are the failure
        actions, which run only when the RTL breaks a rule.
+   * - ``rtl/top/fm_top.sv``
+     - 92 to 103
+     - ``neighbor_of`` runs only at elaboration, for the ``NEIGHBOR``
+       parameter of each router port, so no run ever counts its points.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from ``dv/scripts/coverage_report.py`` over the
+data of every unit test target of ``make test`` (power, csr, counters,
+tcdm, nlu, icache, ebp, dma, router, memtile, debug, vector and core) and
+the 65 top-level tests of the small build (``make test-top-small``), on
+seed 1. The large build's top-level tests had not been run with coverage
+when these figures were taken, so ``make coverage`` as a whole has not yet
+been run, and the cover points that only the large build reaches count as
+missed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 10
+
+   * - Unit
+     - Line points
+     - Branch points
+     - Excluded
+   * - Core
+     - 386 of 394 (98.0%)
+     - 454 of 470 (96.6%)
+     - 24
+   * - Vector sequencer
+     - 175 of 176 (99.4%)
+     - 228 of 234 (97.4%)
+     - 28
+   * - Vector lane
+     - 98 of 98 (100%)
+     - 108 of 108 (100%)
+     - 23
+   * - Non-linear unit
+     - 37 of 37 (100%)
+     - 94 of 94 (100%)
+     - 6
+   * - Vector load-store unit
+     - 104 of 104 (100%)
+     - 217 of 218 (99.5%)
+     - 46
+   * - Shared memory
+     - 44 of 53 (83.0%), missed
+     - 52 of 52 (100%)
+     - 20
+   * - Instruction cache
+     - 51 of 52 (98.1%)
+     - 70 of 70 (100%)
+     - 10
+   * - Event, barrier and power
+     - 35 of 36 (97.2%)
+     - 70 of 70 (100%)
+     - 22
+   * - DMA
+     - 75 of 75 (100%)
+     - 187 of 190 (98.4%)
+     - 15
+   * - Cluster and network interface
+     - 83 of 86 (96.5%)
+     - 123 of 130 (94.6%)
+     - 12
+   * - Mesh router
+     - 51 of 52 (98.1%)
+     - 41 of 46 (89.1%), missed
+     - 20
+   * - Memory tile
+     - 74 of 76 (97.4%)
+     - 156 of 166 (94.0%)
+     - 0
+   * - Debug
+     - 39 of 39 (100%)
+     - 81 of 82 (98.8%)
+     - 0
+   * - Top and host registers
+     - 26 of 26 (100%)
+     - 30 of 30 (100%)
+     - 14
+   * - Common
+     - 14 of 14 (100%)
+     - 26 of 26 (100%)
+     - 5
+   * - Total
+     - 1292 of 1318 (98.0%)
+     - 1937 of 1986 (97.5%)
+     - 245
+
+The two misses come mostly from one effect of the tool. Verilator places
+the counter of a statement that follows a ``return`` in a function where
+it never runs. In ``amo_apply`` of ``fm_tcdm_bank.sv`` every ``case``
+item is a ``return``, and its nine line points read zero, although the
+branch points of the conditional operators inside the same items are hit
+thousands of times. The five ``if (...) return`` branches of ``route_of``
+in ``fm_router.sv`` read zero in the same way. These points are not
+excluded, because the code runs. Written with one result variable and a
+single ``return``, the two functions would be counted.
+
+Of the cover points with a goal, 115 checks passed and 27 failed in that
+run. Every cover property was hit, the triple coincidence
+``cluster_release_with_dma_done_and_qreq`` once (in
+``qchannel_barrier_dma``). The misses are the AXI burst lengths 6, 7, 9,
+10 and 13 to 15 on writes and 3, 5 to 7, 9 to 11 and 13 to 15 on reads,
+which no small-build test issues, the Q-channel and interrupt points of
+clusters 2 and 3 and ``vector_dma_pending_polls_3``, which only the large
+build has, and ``q_deny_1``, since no small-build test denies a request of
+cluster 1.
 
 Cover points
 ~~~~~~~~~~~~
