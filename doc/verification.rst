@@ -685,8 +685,10 @@ process, an ``if`` or ``else`` arm, a ``case`` item) and a branch point for
 each arm of an ``if`` and of a conditional operator. Continuous assignments
 carry no point, and the figures count points, not source lines. A point is
 hit when any instance of its code in any model hit it, so the unit
-testbenches and the top-level runs add up. Only the files under ``rtl/``
-count, never the testbenches and harness.
+testbenches and the top-level runs add up. A run that fails but ends
+normally (a known failure, for example) still writes its data, and it is
+merged like the others. Only the files under ``rtl/`` count, never the
+testbenches and harness.
 
 The target is 90% of the line points and 90% of the branch points, for
 every unit and in total. The closing line ``coverage: N passed, M failed``
