@@ -23,10 +23,19 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_BASEDIR ?= $(CURDIR)
 export CCACHE_NOHASHDIR := 1
 
+# Coverage
+# Every simulation model is built with line, branch and cover-point coverage,
+# and every run of make test writes its data file under $(COVERAGE_DATA),
+# which make coverage merges. COVERAGE=0 builds the models without it.
+COVERAGE ?= 1
+VERILATOR_COVERAGE := $(if $(filter 1,$(COVERAGE)),--coverage-line --coverage-user)
+COVERAGE_DATA := $(BUILD)/coverage/data
+coverage_file = +verilator+coverage+file+$(COVERAGE_DATA)/$(1).dat
+
 # Every Verilator rule writes the model first and then compiles it with a
 # recursive make, instead of --build, so that the compile takes its jobs
 # from this make's job server rather than starting a fixed number of its own.
-VERILATOR_BINARY := --main --exe --timing
+VERILATOR_BINARY := --main --exe --timing $(VERILATOR_COVERAGE)
 
 # The models compile at -O1 instead of Verilator's default -Os, which halves
 # the compile time and runs the unit tests as fast. Models that pass their own
@@ -89,18 +98,19 @@ clean:
 # The README's test command, run by continuous integration. All stages run
 # in one make on $(JOBS) job slots, with -k so that every test runs to its
 # result. The tests start first, because the top-level harnesses and their
-# tests are the longest chain, and the mutants come last, so that their
-# copies find the unit models in the compiler cache. Each stage prints how
-# long after the start it finished. Every target prints a closing line
+# tests are the longest chain. Coverage merges the data their runs wrote.
+# The mutants come last, so that their copies find the unit models in the
+# compiler cache. Each stage prints how long after the start it finished. Every target prints a closing line
 # "NAME: N passed, M failed", and a missing line counts as one failure.
 CI_LOG := $(BUILD)/ci
-CI_STAGES := elab lint test formal mutants
-CI_ORDER := test elab lint formal mutants
+CI_STAGES := elab lint test coverage formal mutants
+CI_ORDER := test coverage elab lint formal mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
 ci_results_formal := formal
 ci_results_mutants := mutants
+ci_results_coverage := coverage
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 

@@ -72,11 +72,15 @@ TOP_RTL := $(shell find rtl -name '*.sv' -o -name '*.f')
 # link the library that test-refmodel builds anyway
 TOP_MODEL_LIB := $(REFMODEL_BUILD)/libfm_model.a
 
+# The harness code and the model's cycle code compile at -O1 through
+# VERILATOR_MAKEFLAGS. The model's cold code (construction, the first settle
+# and the registration of every coverage point) compiles at -O0, because at
+# -O1 the coverage registration of one cluster takes minutes.
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut
+	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut $(VERILATOR_COVERAGE)
 top_small_large := 0
 top_small_small := 1
-top_cflags = -std=c++17 -O1 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
+top_cflags = -std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
 	-DFM_SMALL=$(top_small_$(1))
 top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_commit_monitor.sv \
 	fm_dv_vector_store_monitor.sv fm_dv_trace_bind.sv))
@@ -89,17 +93,18 @@ top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor
 top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv
 # So do the cycle profile monitors of the kernels
 top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monitor.sv fm_dv_profile_bind.sv)
+top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.sv fm_dv_cover_bind.sv)
 
 .PHONY: test-top test-top-large test-top-small top-harness
 
-$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
+$(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cover_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) $(top_cover_sv) \
 		--top-module fm_top -GSMALL=$(top_small_$*) \
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
-	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) OPT_SLOW=-O0 \
 		>> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
 
@@ -127,10 +132,11 @@ TOP_RESULTS_large := $(patsubst %,$(TOP_BUILD)/top-large/%.result,$(TOP_TESTS_la
 TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/top-small/%.result,$(TOP_TESTS_small))
 
 define top_run_one
-	@mkdir -p $(@D)/cover
-	@log=$(@D)/$*.log; cover=$(@D)/cover/$*.txt; rm -f $@ $$cover; \
+	@mkdir -p $(@D)/cover $(COVERAGE_DATA)/top-$(1)
+	@log=$(@D)/$*.log; cover=$(@D)/cover/$*.txt; rm -f $@ $$cover $(COVERAGE_DATA)/top-$(1)/$*.dat; \
 	if $(@D)/Vfm_dut +test=$* +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
-	    +cover=$$cover +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
+	    +cover=$$cover $(call coverage_file,top-$(1)/$*) \
+	    +verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $$log 2>&1 \
 	    && grep -qE "^top $(1) $* seed=[0-9]+: PASS" $$log; then verdict=pass; \
 	elif grep -qE "^top $(1) $*( |$$)" $(TOP_KNOWN_FAILURES); then verdict=known; \
 	else verdict=fail; fi; \
