@@ -220,19 +220,21 @@ module fm_tcdm_bank
   function automatic logic [31:0] amo_apply(amo_e op, logic [31:0] old, logic [31:0] operand);
     logic signed_less;
     logic unsigned_less;
+    logic [31:0] result;
     signed_less   = $signed(old) < $signed(operand);
     unsigned_less = old < operand;
     unique case (op)
-      AMO_ADD:  return old + operand;
-      AMO_XOR:  return old ^ operand;
-      AMO_AND:  return old & operand;
-      AMO_OR:   return old | operand;
-      AMO_MIN:  return signed_less ? old : operand;
-      AMO_MAX:  return signed_less ? operand : old;
-      AMO_MINU: return unsigned_less ? old : operand;
-      AMO_MAXU: return unsigned_less ? operand : old;
-      default:  return operand;
+      AMO_ADD:  result = old + operand;
+      AMO_XOR:  result = old ^ operand;
+      AMO_AND:  result = old & operand;
+      AMO_OR:   result = old | operand;
+      AMO_MIN:  result = signed_less ? old : operand;
+      AMO_MAX:  result = signed_less ? operand : old;
+      AMO_MINU: result = unsigned_less ? old : operand;
+      AMO_MAXU: result = unsigned_less ? operand : old;
+      default:  result = operand;
     endcase
+    return result;
   endfunction
 
   always_comb begin

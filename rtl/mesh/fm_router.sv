@@ -45,12 +45,14 @@ module fm_router
   } slot_t;
 
   function automatic port_e route_of(node_t dst, logic [1:0] x, logic [1:0] y);
-    if (dst.x > x) return PORT_EAST;
-    if (dst.x < x) return PORT_WEST;
-    if (dst.y > y) return PORT_SOUTH;
-    if (dst.y < y) return PORT_NORTH;
-    if (dst.ep == EP_MEMTILE) return PORT_WEST;
-    return PORT_LOCAL;
+    port_e port;
+    if (dst.x > x) port = PORT_EAST;
+    else if (dst.x < x) port = PORT_WEST;
+    else if (dst.y > y) port = PORT_SOUTH;
+    else if (dst.y < y) port = PORT_NORTH;
+    else if (dst.ep == EP_MEMTILE) port = PORT_WEST;
+    else port = PORT_LOCAL;
+    return port;
   endfunction
 
   // The router reads only the destination of a head flit
