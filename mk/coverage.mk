@@ -19,4 +19,5 @@ coverage: $(COVERAGE_TESTS)
 	$(PYTHON) dv/scripts/coverage_report.py --data $(COVERAGE_DATA) --groups "$(COVERAGE_GROUPS)" \
 		--exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) \
 		--harness $(TOP_BUILD)/top-large/cover --harness $(TOP_BUILD)/top-small/cover --work $(COVERAGE_WORK) \
+		--known dv/tests/known_failures.txt \
 		| tee $(COVERAGE_WORK)/summary.txt; exit $${PIPESTATUS[0]}

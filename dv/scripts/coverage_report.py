@@ -184,6 +184,7 @@ def main():
     parser.add_argument("--points", required=True, help="cover points and their goals")
     parser.add_argument("--harness", action="append", default=[], help="folder of harness cover counts")
     parser.add_argument("--work", required=True, help="folder for the merged data and the report")
+    parser.add_argument("--known", help="known-failures list; its coverage lines name missed checks")
     args = parser.parse_args()
 
     tool = shutil.which("verilator_coverage")
@@ -222,16 +223,28 @@ def main():
         else:
             misses[unit].append(point)
 
+    # A missed check listed as "coverage all NAME reason" is counted as failed
+    # but does not fail the run, as for the tests
+    known_names = set()
+    if args.known:
+        for text in pathlib.Path(args.known).read_text().splitlines():
+            fields = text.split()
+            if len(fields) >= 3 and fields[0] == "coverage" and fields[1] == "all":
+                known_names.add(fields[2])
     passed = 0
     failed = 0
+    known = 0
 
-    def check(ok):
-        nonlocal passed, failed
+    def check(ok, name):
+        nonlocal passed, failed, known
         if ok:
             passed += 1
-        else:
-            failed += 1
-        return "" if ok else "  below target"
+            return ""
+        failed += 1
+        if name in known_names:
+            known += 1
+            return f"  below target (known: {name})"
+        return f"  below target ({name})"
 
     # Lines and branches per unit and in total
     print(f"coverage: {len(files)} data files, {len(points)} line and branch points in rtl/")
@@ -247,12 +260,13 @@ def main():
         total["excluded"] += entry["excluded"]
         lines = percent(*entry["line"])
         branches = percent(*entry["branch"])
-        verdict = check(lines >= TARGET) + check(branches >= TARGET)
+        key = unit.replace(",", "").replace(" ", "_")
+        verdict = check(lines >= TARGET, f"line:{key}") + check(branches >= TARGET, f"branch:{key}")
         print(f"{unit:32} {entry['line'][0]:6}/{entry['line'][1]:<6} {lines:5.1f}% "
               f"{entry['branch'][0]:6}/{entry['branch'][1]:<6} {branches:5.1f}% {entry['excluded']:9}{verdict}")
     lines = percent(*total["line"])
     branches = percent(*total["branch"])
-    verdict = check(lines >= TARGET) + check(branches >= TARGET)
+    verdict = check(lines >= TARGET, "line:total") + check(branches >= TARGET, "branch:total")
     print(f"{'total':32} {total['line'][0]:6}/{total['line'][1]:<6} {lines:5.1f}% "
           f"{total['branch'][0]:6}/{total['branch'][1]:<6} {branches:5.1f}% {total['excluded']:9}{verdict}")
 
@@ -260,7 +274,7 @@ def main():
     for row in exclusions:
         if not row["matched"]:
             print(f"coverage: exclusion {row['where']} ({row['file']} {row['first']}) matches no point")
-            check(False)
+            check(False, "exclusion")
 
     # Cover points
     goals = read_goals(pathlib.Path(args.points))
@@ -268,7 +282,7 @@ def main():
     listed = {name for source, name, _ in goals if source == "sv"}
     for name in sorted(set(user) - listed):
         print(f"coverage: cover point {name} is not in {pathlib.Path(args.points).name}")
-        check(False)
+        check(False, "unlisted")
     for source, name, goal in goals:
         counts = user if source == "sv" else harness
         if name not in counts:
@@ -277,7 +291,7 @@ def main():
         else:
             seen = counts[name]
             ok = goal == "recorded" or seen >= int(goal)
-        note = "" if goal == "recorded" else check(ok)
+        note = "" if goal == "recorded" else check(ok, f"cover:{name}")
         print(f"cover {source:7} {name:44} {str(seen):>10}  goal {goal}{note}")
 
     # Uncovered points, for the gap list
@@ -287,7 +301,9 @@ def main():
                 report.write(f"{unit}\t{source}:{line}:{column}\t{kind}\t{comment}\n")
     print(f"coverage: uncovered points in {work / 'misses.txt'}, annotated sources in {work / 'annotated'}")
     print(f"coverage: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    if known:
+        print(f"coverage: {known} of the failures are known issues in {args.known}")
+    return 1 if failed > known else 0
 
 
 if __name__ == "__main__":
