@@ -12,16 +12,21 @@ TEST_TARGETS += test-vector
 
 .PHONY: test-vector
 
+# The test sequences compile into one function of about 100,000 lines, which
+# takes ten times longer at -O1 than at -O0, while a seed runs only about
+# twice as long unoptimized. So this model is compiled at -O0.
+VECTOR_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+
 define vector_build
 $(VECTOR_BUILD)/$(1)/Vtb_vector: $(VECTOR_SOURCES) $(VECTOR_MODEL) rtl/vector/vector.f mk/vector.mk
 	@mkdir -p $(VECTOR_BUILD)/$(1)
 	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_vector $(vector_param_$(1)) --Mdir $(VECTOR_BUILD)/$(1) \
-		-o Vtb_vector -Idv/tb/vector -CFLAGS "-O1 -I$(CURDIR)/dv/model" \
+		-o Vtb_vector -Idv/tb/vector -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 		-F rtl/common/common.f -F rtl/vector/vector.f dv/tb/vector/tb_vector.sv \
 		$(CURDIR)/$(VECTOR_MODEL) > $(VECTOR_BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
-	$$(MAKE) --no-print-directory -C $(VECTOR_BUILD)/$(1) -f Vtb_vector.mk $(VERILATOR_MAKEFLAGS) \
+	$$(MAKE) --no-print-directory -C $(VECTOR_BUILD)/$(1) -f Vtb_vector.mk $(VERILATOR_MAKEFLAGS) $(VECTOR_OPT) \
 		>> $(VECTOR_BUILD)/$(1)/build.log 2>&1 || (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
 endef
 $(foreach config,$(VECTOR_CONFIGS),$(eval $(call vector_build,$(config))))
