@@ -95,6 +95,9 @@ module fm_core
 );
 
   localparam int BHT_ENTRIES = 64;
+  // A local load's record waits two cycles in the queue for its value, so five
+  // entries leave room for one cycle of waiting at the port without a hold
+  localparam int TRACE_DEPTH = 5;
 
   typedef enum logic [1:0] {
     RUN_IDLE,
@@ -459,6 +462,8 @@ module fm_core
   wb_t wb_next;
   logic lsu_stall;
   logic lsu_wait_load;
+  logic lsu_issued;
+  dmem_req_t lsu_issued_req;
   logic order_stall;
   logic wb_vector_access;
   logic order_push;
@@ -491,6 +496,8 @@ module fm_core
       .o_stall           (lsu_stall),
       .o_wait_load       (lsu_wait_load),
       .o_order_stall     (order_stall),
+      .o_issued          (lsu_issued),
+      .o_issued_req      (lsu_issued_req),
       .i_pmp_cfg         (pmp_cfg),
       .i_pmp_addr        (pmp_addr),
       .i_data_priv       (data_priv),
@@ -616,8 +623,8 @@ module fm_core
   assign mem_ready = !mem_valid_r || !lsu_stall;
 
   // The trace queue keeps new instructions out of write-back while it is
-  // nearly full. Only loads slower than the shared memory's two cycles can
-  // fill it.
+  // nearly full. Only a local load that waits two cycles or more at the port,
+  // or a slower response, can fill it.
   assign backend_advance = ex_ready && mem_ready && (!wb_valid_r || wb_ready) && !wb_flush &&
                            !trace_hold;
   assign wb_fire = wb_valid_r && wb_ready;
@@ -875,8 +882,14 @@ module fm_core
   // Outputs
   // ---------------------------------------------------------------------------
 
-  assign o_scalar_store_pending = store_pending;
-  assign o_sleeping = wb_sleeping;
+  // A vector memory instruction also waits for older scalar loads that are
+  // still in the request queue, so that it cannot overtake them
+  assign o_scalar_store_pending = store_pending || o_dmem_valid;
+
+  // A WFI counts as asleep only once the request queue has drained, because
+  // the power controller does not count a request waiting at the network
+  // interface
+  assign o_sleeping = wb_sleeping && !o_dmem_valid;
   assign o_busy = ((run_r == RUN_ACTIVE) && !wb_sleeping) || (run_r == RUN_HALTING) || fetch_busy ||
                   lsu_outstanding || posted_pending || !vq_empty || !order_empty || dbg_done_r ||
                   trace_busy;
@@ -898,7 +911,9 @@ module fm_core
   assign trace_fetch_fault = wb_trap && !wb_trap_interrupt && wb_trap_cause == CAUSE_FETCH_ACCESS;
   assign trace_insn = (wb_trap_interrupt || trace_fetch_fault) ? '0 : wb_r.insn;
 
-  fm_core_trace u_trace (
+  fm_core_trace #(
+      .DEPTH(TRACE_DEPTH)
+  ) u_trace (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_commit      (trace_commit),
@@ -914,10 +929,10 @@ module fm_core
       .o_hold        (trace_hold),
       .i_load_we     (load_we),
       .i_load_data   (load_data),
-      .i_store       (o_dmem_valid && i_dmem_ready && o_dmem_req.we && o_dmem_req.amo == AMO_NONE),
-      .i_store_addr  (o_dmem_req.addr),
-      .i_store_be    (o_dmem_req.be),
-      .i_store_data  (o_dmem_req.wdata),
+      .i_store       (lsu_issued && lsu_issued_req.we && lsu_issued_req.amo == AMO_NONE),
+      .i_store_addr  (lsu_issued_req.addr),
+      .i_store_be    (lsu_issued_req.be),
+      .i_store_data  (lsu_issued_req.wdata),
       .o_trace_commit(o_trace_commit),
       .o_trace_store (o_trace_store),
       .o_busy        (trace_busy)

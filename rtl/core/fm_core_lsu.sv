@@ -1,12 +1,15 @@
-// Memory stage: access checks, data port and response tracking
+// Memory stage: access checks, request queue and response tracking
 //
-// Every accepted request leaves a tag in a small queue, because the port
-// answers in order. Local shared-memory loads and AMOs are non-blocking:
-// they retire at write-back and their data is written through the second
-// register-file port when it returns, with a scoreboard holding back any
-// instruction that touches their destination. Everything else that returns
-// data, and every peripheral store, blocks write-back until its response.
-// Posted stores are counted until the cluster acknowledges them.
+// A checked access is written into a two-entry request queue at the end of
+// the memory stage and counts as issued from then on. The port is driven
+// straight from the queue's head register, and the port's ready only pops
+// the head, so no stall depends on how the cluster arbitrates. Every issued
+// access leaves a tag in a small queue, because the port answers in order.
+// Local shared-memory loads and AMOs are non-blocking: their data is written
+// through the second register-file port when it returns, with a scoreboard
+// holding back any instruction that touches their destination. Everything
+// else that returns data, and every peripheral store, blocks write-back
+// until its response. Posted stores are counted until acknowledged.
 module fm_core_lsu
   import fm_pkg::*;
   import fm_core_pkg::*;
@@ -21,21 +24,22 @@ module fm_core_lsu
     input logic [1:0] i_cluster_id,
 
     // Access in the memory stage
-    input  logic        i_valid,
-    input  logic        i_store,
-    input  amo_e        i_amo,
-    input  logic [ 1:0] i_size,
-    input  logic        i_sign,
-    input  logic [ 4:0] i_rd,
-    input  logic [31:0] i_addr,
-    input  logic [31:0] i_wdata,
-    input  logic        i_issue_enable,
-    output logic        o_fault,
-    output logic [ 4:0] o_fault_cause,
-    output logic        o_blocking,
-    output logic        o_issued,
-    output logic        o_stall,
-    output logic        o_wait_load,
+    input  logic             i_valid,
+    input  logic             i_store,
+    input  amo_e             i_amo,
+    input  logic      [ 1:0] i_size,
+    input  logic             i_sign,
+    input  logic      [ 4:0] i_rd,
+    input  logic      [31:0] i_addr,
+    input  logic      [31:0] i_wdata,
+    input  logic             i_issue_enable,
+    output logic             o_fault,
+    output logic      [ 4:0] o_fault_cause,
+    output logic             o_blocking,
+    output logic             o_issued,
+    output logic             o_stall,
+    output logic             o_wait_load,
+    output dmem_req_t        o_request,
 
     // Range check of a vector access in the memory stage
     input  logic        i_vector,
@@ -161,6 +165,12 @@ module fm_core_lsu
   rsp_tag_t head_tag;
   logic posted;
   logic request;
+  logic port_valid_r;
+  dmem_req_t port_req_r;
+  logic skid_valid_r;
+  dmem_req_t skid_req_r;
+  logic port_pop;
+  logic port_load;
 
   assign posted = i_store && (i_amo == AMO_NONE) && !local_tcdm && (region != REGION_PERIPH);
 
@@ -181,33 +191,59 @@ module fm_core_lsu
   assign o_blocking = (new_tag.kind == RSP_BLOCKING);
   assign o_wait_load = o_issued && !i_store && (i_addr == EVT_WAIT_ADDR);
 
-  assign request = i_valid && !o_fault && i_issue_enable && (count_r != COUNT_W'(QUEUE_DEPTH)) &&
-                   (posted_r != '1);
-  assign o_issued = request && i_dmem_ready;
-  assign o_stall = i_valid && !o_fault && !o_issued;
+  // Every condition of an issue is registered state or comes from the
+  // memory stage itself
+  assign request = i_valid && !o_fault && i_issue_enable && !skid_valid_r &&
+                   (count_r != COUNT_W'(QUEUE_DEPTH)) && (posted_r != '1);
+  assign o_issued = request;
+  assign o_stall = i_valid && !o_fault && !request;
 
-  // Request
+  // Request as driven on the port
   always_comb begin
-    o_dmem_req.addr = i_addr;
-    o_dmem_req.we   = i_store && (i_amo != AMO_LR);
-    o_dmem_req.amo  = i_amo;
+    o_request.addr = i_addr;
+    o_request.we   = i_store && (i_amo != AMO_LR);
+    o_request.amo  = i_amo;
     unique case (i_size)
       2'd0: begin
-        o_dmem_req.be = 4'b0001 << i_addr[1:0];
-        o_dmem_req.wdata = {4{i_wdata[7:0]}};
+        o_request.be = 4'b0001 << i_addr[1:0];
+        o_request.wdata = {4{i_wdata[7:0]}};
       end
       2'd1: begin
-        o_dmem_req.be = i_addr[1] ? 4'b1100 : 4'b0011;
-        o_dmem_req.wdata = {2{i_wdata[15:0]}};
+        o_request.be = i_addr[1] ? 4'b1100 : 4'b0011;
+        o_request.wdata = {2{i_wdata[15:0]}};
       end
       default: begin
-        o_dmem_req.be = 4'b1111;
-        o_dmem_req.wdata = i_wdata;
+        o_request.be = 4'b1111;
+        o_request.wdata = i_wdata;
       end
     endcase
   end
 
-  assign o_dmem_valid = request;
+  // Request queue: the port register and one skid entry behind it. An issue
+  // always finds the skid entry free, so it is written on every issue and
+  // only marked valid when the port register stays occupied.
+  assign port_pop  = port_valid_r && i_dmem_ready;
+  assign port_load = !port_valid_r || port_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      port_valid_r <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (port_load) port_valid_r <= skid_valid_r || request;
+      if (skid_valid_r) skid_valid_r <= !port_pop;
+      else skid_valid_r <= request && !port_load;
+    end
+  end
+
+  // Entries are not reset
+  always_ff @(posedge i_clk) begin
+    if (request) skid_req_r <= o_request;
+    if (port_load && (skid_valid_r || request)) port_req_r <= skid_valid_r ? skid_req_r : o_request;
+  end
+
+  assign o_dmem_valid = port_valid_r;
+  assign o_dmem_req   = port_req_r;
 
   // Response
   logic [31:0] shifted;
@@ -279,6 +315,7 @@ module fm_core_lsu
     end
   end
 
+  // Queued and accepted accesses alike hold a tag
   assign o_outstanding = (count_r != '0);
   assign o_store_pending = store_in_queue || (posted_r != '0);
   assign o_posted_pending = (posted_r != '0);
@@ -293,6 +330,31 @@ module fm_core_lsu
     @(posedge i_clk) disable iff (!i_rst_n) i_posted_ack |-> posted_r != '0;
   endproperty
   assert property (p_ack_expected);
+
+  property p_skid_behind_port;
+    @(posedge i_clk) disable iff (!i_rst_n) skid_valid_r |-> port_valid_r;
+  endproperty
+  assert property (p_skid_behind_port);
+
+  property p_issue_has_room;
+    @(posedge i_clk) disable iff (!i_rst_n) o_issued |-> !skid_valid_r;
+  endproperty
+  assert property (p_issue_has_room);
+
+  // Every queued request holds a tag, and a response needs an accepted one
+  logic [COUNT_W-1:0] queued;
+
+  assign queued = COUNT_W'(port_valid_r) + COUNT_W'(skid_valid_r);
+
+  property p_queued_tagged;
+    @(posedge i_clk) disable iff (!i_rst_n) queued <= count_r;
+  endproperty
+  assert property (p_queued_tagged);
+
+  property p_response_after_accept;
+    @(posedge i_clk) disable iff (!i_rst_n) i_dmem_rsp_valid |-> count_r > queued;
+  endproperty
+  assert property (p_response_after_accept);
 
   property p_request_stable;
     @(posedge i_clk) disable iff (!i_rst_n) o_dmem_valid && !i_dmem_ready |=> o_dmem_valid && $stable(

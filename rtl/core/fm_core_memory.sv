@@ -1,7 +1,7 @@
 // Memory stage: access issue, vector ordering and blocking responses
 //
-// Nothing younger than write-back reaches the data port while write-back may
-// still trap or redirect, and a scalar access waits while it overlaps a
+// Nothing younger than write-back enters the request queue while write-back
+// may still trap or redirect, and a scalar access waits while it overlaps a
 // vector memory instruction that the vector unit has not finished. A
 // blocking response is parked here if it returns before its instruction
 // reaches write-back.
@@ -19,20 +19,22 @@ module fm_core_memory
     input logic [1:0] i_cluster_id,
 
     // Pipeline
-    input  logic i_mem_valid,
-    input  mem_t i_mem,
-    input  logic i_wb_valid,
+    input logic i_mem_valid,
+    input mem_t i_mem,
+    input logic i_wb_valid,
     // Only the fields that decide issue and cancel are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wb_t  i_wb,
+    input wb_t i_wb,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic i_advance,
-    input  logic i_flush,
-    input  logic i_wb_fire,
-    output wb_t  o_wb_next,
+    input logic i_advance,
+    input logic i_flush,
+    input logic i_wb_fire,
+    output wb_t o_wb_next,
     output logic o_stall,
     output logic o_wait_load,
     output logic o_order_stall,
+    output logic o_issued,
+    output dmem_req_t o_issued_req,
 
     // Protection
     input logic [3:0][7:0] i_pmp_cfg,
@@ -171,6 +173,7 @@ module fm_core_memory
       .o_issued                (lsu_issued),
       .o_stall                 (o_stall),
       .o_wait_load             (o_wait_load),
+      .o_request               (o_issued_req),
       .i_vector                (mem_vector_access),
       .i_vector_store          (i_mem.vinfo.mem_store),
       .i_vector_first          (i_mem.range.first),
@@ -197,6 +200,8 @@ module fm_core_memory
       .o_store_pending         (o_store_pending),
       .o_posted_pending        (o_posted_pending)
   );
+
+  assign o_issued = lsu_issued;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_advance || i_flush) begin

@@ -30,7 +30,7 @@ module fm_core_trace
     input logic        i_load_we,
     input logic [31:0] i_load_data,
 
-    // Store request accepted by the data port
+    // Store request entering the request queue
     input logic        i_store,
     input logic [31:0] i_store_addr,
     input logic [ 3:0] i_store_be,
