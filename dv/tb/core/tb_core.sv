@@ -28,6 +28,9 @@ module tb_core;
   localparam logic [11:0] CTRL_WAIT_DELAY = 12'h01C;
   localparam logic [11:0] CTRL_CYCLE = 12'h020;
   localparam logic [11:0] CTRL_DEBUG_VALUE = 12'h024;
+  localparam logic [11:0] CTRL_PORT_HOLD = 12'h028;
+  localparam logic [11:0] CTRL_TRACE_HOLD = 12'h02C;
+  localparam int unsigned STORE_HOLD_MAX = 6;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -44,7 +47,9 @@ module tb_core;
   int unsigned data_stall_percent;
   int unsigned vq_stall_percent;
   int unsigned local_delay_percent;
+  int unsigned store_hold_percent;
   int unsigned reset_at;
+  int unsigned trace_hold_cycles;
   int unsigned cycle;
   int log_file;
   int simple_file;
@@ -62,6 +67,7 @@ module tb_core;
   logic dmem_valid;
   dmem_req_t dmem_req;
   logic dmem_ready;
+  logic dmem_ready_random;
   logic dmem_rsp_valid;
   dmem_rsp_t dmem_rsp;
   logic dmem_cancel;
@@ -281,8 +287,27 @@ module tb_core;
   int unsigned vmem_delay;
   int unsigned wait_delay;
   logic [31:0] debug_value;
+  int unsigned port_hold_armed;
   logic [31:0] exit_value;
   logic exit_seen;
+
+  // Port holds. A request that is new at the port is held for as many cycles
+  // as the program armed, or a store for one to STORE_HOLD_MAX cycles at
+  // random, on top of the random ready stalls.
+  logic port_new_r;
+  int unsigned hold_left_r;
+  int unsigned store_hold_draw_r;
+  int unsigned new_hold;
+
+  always @* begin
+    new_hold = 0;
+    if (port_new_r && dmem_valid) begin
+      if (port_hold_armed != 0) new_hold = port_hold_armed;
+      else if (dmem_req.we && dmem_req.amo == AMO_NONE) new_hold = store_hold_draw_r;
+    end
+  end
+
+  assign dmem_ready = dmem_ready_random && hold_left_r == 0 && new_hold == 0;
 
   function automatic logic [31:0] amo_result(amo_e op, logic [31:0] old, logic [31:0] operand);
     unique case (op)
@@ -313,6 +338,7 @@ module tb_core;
       CTRL_VMEM_DELAY: vmem_delay = value;
       CTRL_WAIT_DELAY: wait_delay = value;
       CTRL_DEBUG_VALUE: debug_value = value;
+      CTRL_PORT_HOLD: port_hold_armed = value;
       default: ;
     endcase
   endtask
@@ -321,7 +347,7 @@ module tb_core;
     if (!rst_n) begin
       data_queue.delete();
       posted_acks.delete();
-      dmem_ready <= 1'b0;
+      dmem_ready_random <= 1'b0;
       dmem_rsp_valid <= 1'b0;
       posted_ack <= 1'b0;
       posted_err <= 1'b0;
@@ -341,8 +367,25 @@ module tb_core;
       vmem_delay = 0;
       wait_delay = 0;
       debug_value = '0;
+      port_hold_armed = 0;
+      port_new_r <= 1'b1;
+      hold_left_r <= 0;
+      store_hold_draw_r <= 0;
       exit_seen = 1'b0;
     end else begin
+      // Port holds, decided before this cycle's control writes
+      port_new_r <= !dmem_valid || dmem_ready;
+      if (port_new_r && dmem_valid) begin
+        if (port_hold_armed != 0) begin
+          port_hold_armed = 0;
+        end else if (dmem_req.we && dmem_req.amo == AMO_NONE) begin
+          store_hold_draw_r <= ($urandom_range(99) < store_hold_percent) ?
+              1 + $urandom_range(STORE_HOLD_MAX - 1) : 0;
+        end
+      end
+      if (new_hold != 0) hold_left_r <= new_hold - 1;
+      else if (hold_left_r != 0) hold_left_r <= hold_left_r - 1;
+
       // Request
       if (dmem_valid && dmem_ready) begin
         data_entry_t entry;
@@ -396,6 +439,7 @@ module tb_core;
           if (address[15:12] == 4'hF) begin
             if (dmem_req.we) control_write(address[11:0], dmem_req.wdata);
             else if (address[11:0] == CTRL_CYCLE) entry.rdata = cycle;
+            else if (address[11:0] == CTRL_TRACE_HOLD) entry.rdata = trace_hold_cycles;
           end else if (address[15:12] == 4'hE) begin
             entry.err = 1'b1;
           end else if (address == WAIT_ADDR && !dmem_req.we) begin
@@ -436,7 +480,7 @@ module tb_core;
         data_queue.push_back(entry);
         data_last_due = entry.due;
       end
-      dmem_ready <= ($urandom_range(99) >= data_stall_percent);
+      dmem_ready_random <= ($urandom_range(99) >= data_stall_percent);
 
       // Response, with wait loads cut short by a cancel
       dmem_rsp_valid <= 1'b0;
@@ -674,7 +718,6 @@ module tb_core;
   } side_t;
 
   side_t side_queue[$];
-  int unsigned trace_hold_cycles;
   store_trace_t store_queue[$];
   int trace_errors;
 
@@ -811,6 +854,7 @@ module tb_core;
     if (!$value$plusargs("data_stall=%d", data_stall_percent)) data_stall_percent = 20;
     if (!$value$plusargs("vq_stall=%d", vq_stall_percent)) vq_stall_percent = 20;
     if (!$value$plusargs("local_delay=%d", local_delay_percent)) local_delay_percent = 0;
+    if (!$value$plusargs("store_hold=%d", store_hold_percent)) store_hold_percent = 10;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("irq_bit=%d", irq_bit)) irq_bit = 0;
     if (!$value$plusargs("error_base=%h", error_base)) error_base = '0;

@@ -16,6 +16,8 @@ response.
 | `0x01C` | N | Answer wait loads after N cycles (0 waits for an event). |
 | `0x020` | (load) | Current cycle. |
 | `0x024` | value | The value the debug sequence expects in `a0`. |
+| `0x028` | N | Hold `i_dmem_ready` low for the first N cycles of the next new request at the port. |
+| `0x02C` | (load) | Cycles so far in which the trace held write-back. |
 
 The event unit registers `CORE_ID`, `EVT_MASK`, `EVT_STATUS`,
 `EVT_IRQ_MASK`, `EVT_WAIT` and `SW_EVENT` of core 0 are modelled, and
@@ -23,7 +25,9 @@ The event unit registers `CORE_ID`, `EVT_MASK`, `EVT_STATUS`,
 
 Plusargs: `+image=`, `+log=`, `+seed=`, `+max_cycles=`, `+fetch_miss=`,
 `+fetch_stall=`, `+data_stall=`, `+vq_stall=`, `+local_delay=` (percent, the
-last one delays local shared-memory responses beyond two cycles), `+reset_at=`
+last one delays local shared-memory responses beyond two cycles),
+`+store_hold=` (percent of stores held at the port for one to six cycles,
+10 by default), `+reset_at=`
 (cycle of a mid-run reset), `+irq_bit= +irq_step= +irq_level=` (interrupt
 event after that many retired instructions), `+error_base= +error_size=`
 (DRAM window that answers with errors) and `+vcd=` (needs a `--trace`
