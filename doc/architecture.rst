@@ -85,7 +85,8 @@ module per remaining stage.
    * - ``fm_core_execute``
      - ALU, branch resolution, multiplier and divider, vset, vector ranges
    * - ``fm_core_memory``
-     - Issue rules, vector range table, LSU, parked blocking responses
+     - Issue rules, vector range table, LSU with its request queue, parked
+       blocking responses
    * - ``fm_core_writeback``
      - Retirement, traps, debug entry, vector issue queue
    * - ``fm_core_csr``
@@ -113,6 +114,8 @@ register-file write, or a multiply that is still in execute.
      - end of memory (the last add is done there)
    * - Local shared-memory load, AMO, LR, SC
      - the load-return write port, two cycles after the request is accepted
+       (three cycles after the memory stage when the first offer is
+       accepted)
    * - Other loads, CSR reads, ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
      - the write-back write port
 
@@ -140,20 +143,85 @@ responses are in, and fetch stops until the next redirect.
 Memory stage and the data port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The memory stage checks alignment, the address map and the PMP, then
-issues. Local shared-memory loads and AMOs do not block: they retire at
-write-back and their data arrives through the second register-file port, with a
+The memory stage checks alignment, the address map, the PMP and the
+legality of LR, SC and AMOs, then writes the access into a request queue of
+two entries: the port register, which drives ``o_dmem_valid`` and
+``o_dmem_req``, and one skid entry behind it. From that moment the access
+counts as issued and its instruction moves on to write-back. ``i_dmem_ready``
+only pops the port register. The memory stage stalls when the skid entry is
+occupied, when the four-entry response tag queue is full (it counts queued
+and accepted accesses together) or when the posted-store counter is
+saturated, and all three are registers. So no stall, fetch decision or
+write-back of a core depends in the same cycle on how the shared memory
+arbitrates the other ports. A faulting access never enters the queue and
+traps at write-back.
+
+Local shared-memory loads and AMOs do not block: they retire at write-back
+and their data arrives through the second register-file port, with a
 scoreboard that holds back any instruction reading or writing their
 destination. Loads from anywhere else, and every peripheral access, block
 write-back until their response, so an error response gives a precise
 access fault. Stores to L2, DRAM and remote shared memory are posted and
-counted until ``i_posted_ack``.
+counted from their issue until ``i_posted_ack``.
 
-Nothing younger than the write-back instruction reaches the data port while
-that instruction may still trap or redirect (an exception, a blocking
-access, a CSR instruction, MRET, WFI, FENCE, FENCE.I, an interrupt or halt
-bubble, or a vector instruction that may still fail its vstart check). This
-is a registered condition, so ``o_dmem_valid`` never depends on a response.
+.. list-table:: Local access timing, every offer accepted at once
+   :header-rows: 1
+
+   * - Cycle
+     - ``lw a0, 0(a1)``
+     - ``add a2, a0, a3`` right behind it
+   * - ``t``
+     - memory stage, written into the port register
+     - decode, stalled
+   * - ``t + 1``
+     - offered and accepted at the port
+     - decode, stalled
+   * - ``t + 2``
+     - bank access
+     - decode, stalled
+   * - ``t + 3``
+     - data on the load-return port, bypassed into decode
+     - decode, proceeds
+   * - ``t + 4``
+     -
+     - execute
+
+A dependent instruction therefore enters execute five cycles after its load
+did, one cycle later than with a combinational request, and four
+independent instructions between the two hide the load. A load that
+overwrites its own base (``lw a0, 0(a0)``) waits one cycle more in a chain,
+because the write-after-write check holds it until the older load's data is
+written. Independent loads and stores still issue one per cycle when the
+port accepts one per cycle. In that stream the queue holds one entry, the
+tag queue three and the data-port router two accepted requests.
+
+Nothing younger than the write-back instruction enters the queue while that
+instruction may still trap or redirect (an exception, a blocking access, a
+CSR instruction, MRET, WFI, FENCE, FENCE.I, an interrupt or halt bubble, or a
+vector instruction that may still fail its vstart check). This is a
+registered condition. An access that is already in the queue is older than
+anything write-back can trap on, so it always completes, also across an
+interrupt or a halt request. A halting hart reaches ``RUN_HALTED`` only when
+the tag queue, and with it the request queue, is empty.
+
+The queue is a FIFO and the port answers in order, so a hart's scalar
+accesses stay in program order. FENCE waits until the tag queue and the
+posted-store counter are empty. ``o_scalar_store_pending`` covers every
+store in the tag queue, every posted store and, in addition, any request
+still in the request queue, so the vector sequencer never lets a vector
+memory instruction overtake an older scalar load that has not reached the
+port. The range check of scalar accesses against older vector ranges stays
+in the memory stage, in front of the queue.
+
+A WFI reports ``o_sleeping`` only once the request queue is empty. A request
+waiting at the network interface's word port does not count for the
+Q-channel drain, so a core with a queued request must count as awake.
+
+Instruction fetch has no such dependence and keeps its request as it is.
+``i_fetch_ready`` only advances the fetch address and the outstanding
+count, and the cache's ready for a core comes from that core's own miss
+state register, so no core's fetch or stall depends on another core's
+request in the same cycle.
 
 Traps, interrupts and debug
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -165,8 +233,9 @@ bubble reaches write-back we check again that the interrupt is still
 pending and enabled, and otherwise drop it, so a CSR write that disables
 interrupts in between is honoured. A blocking load that waits at write-back
 raises ``o_dmem_cancel`` while an enabled interrupt is pending or a halt is
-requested. A cancelled response traps or halts at the load, which then runs
-again.
+requested. The cancel is a level, so when the wait load is still in the
+request queue the event unit cancels it in the cycle it accepts it. A
+cancelled response traps or halts at the load, which then runs again.
 
 A WFI sleeps at write-back while the next two instructions wait in execute
 and memory. When an interrupt becomes pending, or a halt or a step is
@@ -240,16 +309,21 @@ Scalar-returning vector instructions carry their result in ``rd_value``.
 Entering debug mode produces no record.
 
 Local loads retire before their data is back, so their records wait at the
-head of a four-entry queue until the value arrives on the load-return port,
+head of a five-entry queue until the value arrives on the load-return port,
 and later records wait behind them. Values come back in issue order, which
-is record order, so a second small FIFO pairs them. When the queue has
-three entries, the core stops new instructions from entering write-back
-until it drains. With the shared memory's two-cycle latency this never
-happens, and the testbench provokes it by delaying local responses.
+is record order, so a second small FIFO pairs them. When the queue has four
+entries, the core stops new instructions from entering write-back until it
+drains. A local load's record waits two cycles for its value when the
+load's first offer is accepted, so a load that waits one cycle at the port
+costs no cycle. One that waits two cycles, followed by single-cycle
+instructions, holds write-back for two cycles, which is what the same wait
+cost in the memory stage before the request queue. The testbench also
+provokes the hold by delaying local responses.
 
-``o_trace_store`` shows every scalar store in the cycle after the data port
-accepts it, with the bus address, byte enables and the data as driven on
-the port (replicated across the word for byte and halfword stores). This
+``o_trace_store`` shows every scalar store in the cycle after it enters the
+request queue, which is before the commit record of its instruction, with
+the bus address, byte enables and the data as they are later driven on the
+port (replicated across the word for byte and halfword stores). This
 includes peripheral stores and posted stores that fail later. AMOs and SC
 do not appear.
 

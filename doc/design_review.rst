@@ -349,6 +349,34 @@ list in the README repeats every row that is not yet covered.
        ``vmul.vv`` and ``vadd.vv`` at LMUL 4, checked against the model
      - passes. The RTL already asked for R1 by the index group's word and
        for R3 by the data group's word, and the port rules now say so.
+   * - R-13
+     - ``sw a1, 0(a0)`` to the local shared memory retires at write-back
+       while it still waits in the core's request queue. If the port holds
+       it for two cycles, its store trace record comes after the commit
+       record of its instruction, and the core testbench pairs later stores
+       with the wrong instructions.
+     - minor
+     - The store trace shows a store in the cycle after it enters the
+       request queue, with the data later driven on the port.
+     - ``make test-core``: every program with a random share of stores held
+       at the port for one to six cycles (``+store_hold``), and
+       ``core_directed/port_hold`` (stores held for 1, 3 and 6 cycles, each
+       followed by two ALU instructions)
+     - passes. With the trace taken at acceptance, ``port_hold``,
+       ``rv32i_loadstore`` and ``random_1`` fail on every seed.
+   * - R-14
+     - ``lw a0, 0(a1)`` loses its bank for one cycle and is followed by ALU
+       instructions. Its trace record now waits two cycles for the value, so
+       the four-entry record queue reaches its hold and one cycle of
+       conflict costs two cycles of write-back.
+     - minor
+     - The record queue has five entries and holds write-back at four. One
+       cycle of waiting at the port costs nothing and two cycles cost two,
+       as the same wait cost in the memory stage before.
+     - ``make test-core``: ``core_directed/port_hold`` (a local load held
+       for 0, 1 and 2 cycles before eight ALU instructions, checking the
+       cycle count and the testbench's count of trace hold cycles)
+     - passes. With four entries it fails at the one-cycle case.
 
 The register-file banks and the two memory instructions in flight were
 reviewed from the architecture and the interface specification without the

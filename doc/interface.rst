@@ -736,6 +736,45 @@ at once and a failure is reported through local interrupt 16 with no
 response is a precise load access fault. FENCE waits until every posted
 store and vector memory access of the hart has completed.
 
+A core's scalar loads and stores leave it from a register. An access whose
+address is computed in cycle ``e`` (execute) is offered to the cluster in
+``e + 2``, and a local shared-memory access accepted in that cycle returns
+its data in ``e + 4``, two cycles after acceptance. The figures below hold
+for the local shared memory when every request is accepted in its first
+cycle and the instructions come from the L0 cache. Each cycle that a
+request waits for its bank delays its data, and the instructions that wait
+for them, by one cycle. ``make test-core`` measures every row
+(``load_use_rate`` and ``port_hold``).
+
+.. list-table:: Local load and store timing
+   :header-rows: 1
+
+   * - Sequence
+     - Cycles
+   * - A load and an instruction that reads its destination, from the
+       execute of the load to the execute of the user
+     - 5 (4 stall cycles when the user follows the load directly)
+   * - Independent instructions between a load and its user that hide the
+       load
+     - 4
+   * - A chain of loads in which each load's base is the previous load's
+       destination (``lw a2, 0(a0)``, ``lw a0, 0(a2)``, ...)
+     - 5 per load
+   * - The same chain with each load overwriting its own base
+       (``lw a0, 0(a0)``)
+     - 6 per load
+   * - Independent loads to distinct destinations, or stores
+     - 1 per load or store
+   * - A load whose request waits 1 cycle for its grant, followed by
+       instructions that do not read its destination
+     - 0 lost
+   * - The same load waiting 2 cycles
+     - 2 lost
+
+A blocking access (a load from L2, DRAM or another cluster, and any
+peripheral access) is also offered in ``e + 2`` and retires in the cycle
+its response arrives.
+
 The following follow ordinary RISC-V practice and are listed because
 tests depend on them:
 
@@ -763,9 +802,10 @@ tests depend on them:
 * A vector element in the peripheral window raises an access fault.
 
 Performance counters: ``mcycle``, ``minstret`` and ``mhpmcounter3`` to
-``mhpmcounter8`` count shared-cache misses, L0 misses, shared-memory
-conflict stall cycles, vector instructions issued, vector stall cycles and
-sleep requests (WFI and wait loads), in that order. ``mcycle`` and
+``mhpmcounter8`` count shared-cache misses, L0 misses, data-port wait
+cycles (a scalar request offered and not accepted), vector instructions
+issued, vector stall cycles and sleep requests (WFI and wait loads), in that
+order. ``mcycle`` and
 ``minstret`` are 64 bits wide. The event counters are 32 bits wide and
 their upper halves read zero. ``mcountinhibit`` implements bits 0 and 2 to
 8. A write to ``mcountinhibit`` takes effect from the next instruction, so
