@@ -44,7 +44,9 @@ module fm_core_trace
   localparam int COUNT_W = $clog2(DEPTH + 1);
   // Values of loads that left write-back plus the two that may be issued
   // from memory and write-back before their records exist
-  localparam int VALUE_DEPTH = DEPTH + 2;
+  // (rounded up to a power of two, because the FIFO's count check is
+  // constant at a depth of one less)
+  localparam int VALUE_DEPTH = 1 << $clog2(DEPTH + 2);
   localparam int VALUE_COUNT_W = $clog2(VALUE_DEPTH + 1);
 
   typedef struct packed {
