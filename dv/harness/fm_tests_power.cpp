@@ -705,14 +705,19 @@ std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
     by_offset.emplace(record.push_to_arrival, record);
     return record;
   };
+  // The band can be wider than one pass, so the nops start one pass before
+  // the first arrival that saw the completion between its reads
   unsigned passes = 0;
   unsigned passes_after = 0;
+  unsigned first_pass = kSyncDelays;
   for (unsigned delay = 0; delay < kSyncDelays && passes_after < 2; delay += kSyncNops) {
     const SyncRecord record = sweep(delay);
     if (!record.completed_before) passes = delay / kSyncNops;
+    if (record.completed_after && first_pass == kSyncDelays) first_pass = delay / kSyncNops;
     passes_after += record.completed_before;
   }
-  for (unsigned pass = passes == 0 ? 0 : passes - 1; pass <= passes + 1; ++pass) {
+  const unsigned low_pass = std::min(first_pass, passes);
+  for (unsigned pass = low_pass == 0 ? 0 : low_pass - 1; pass <= passes + 1; ++pass) {
     for (unsigned nops = 1; nops < kSyncNops; ++nops) {
       if (pass * kSyncNops + nops < kSyncDelays) sweep(pass * kSyncNops + nops);
     }
