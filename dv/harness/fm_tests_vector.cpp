@@ -55,7 +55,7 @@ class VectorRun : public HostedRun {
   bool answered_ = false;
 };
 
-// Banks per cluster, from the requirements: 32 in the large build, 16 in the small one
+// Banks per cluster, from the specification: 32 in the large build, 16 in the small one
 constexpr uint32_t kBanks = FM_SMALL ? 16 : 32;
 
 // Sections of the operations program

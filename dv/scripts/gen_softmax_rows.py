@@ -7,7 +7,7 @@ import pathlib
 import numpy as np
 
 ROW = 256
-# Per-probability bound of the requirements, 2^-7, in UQ1.15
+# Per-probability bound of the specification, 2^-7, in UQ1.15
 BOUND = 1 << 8
 
 

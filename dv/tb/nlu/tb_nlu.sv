@@ -225,7 +225,7 @@ module tb_nlu;
     end
   endtask
 
-  // Corner cases from the requirements
+  // Corner cases of the specification
   task automatic corner_cases();
     logic [15:0] maximum [3];
     logic [31:0] row_sum;
