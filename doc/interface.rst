@@ -426,6 +426,18 @@ value into ``data0``. While busy, a write to ``command``, ``abstractcs`` or
 ``data0`` and a read of ``data0`` set ``cmderr`` to 1 if it is 0, and have no
 other effect. ``cmderr`` keeps its first error until written with ones.
 
+The DMI request of an access to the ``DMI[n]`` window is made in its first
+access cycle. Every command ends at most 2 cycles after its own DMI request,
+whether the core answers it or the debug module refuses it by itself. By
+then ``busy`` has fallen, ``data0`` holds a read value and ``cmderr`` holds
+the outcome. The next DMI request comes at least 3 cycles after the
+command's, because an APB access takes a setup and two access cycles, so
+every access finds the previous command finished. ``busy`` therefore never
+reads as 1 through the APB, and ``cmderr`` 1 cannot be reached from the
+ports. Nor can a hart become unavailable while it owes an answer, because
+``ndmreset`` needs a DMI write of its own and a cluster with a halted hart
+denies every Q-channel request.
+
 System bus access
 ~~~~~~~~~~~~~~~~~
 

@@ -1055,12 +1055,33 @@ so a count is neither lost nor doubled across the gated stretch.
        nonexistent hart, a command ignored while ``cmderr`` is set, and a
        command without transfer.
    * - ``debug_busy``
-     - A command followed back to back by a second command, a ``data0``
-       read and a ``data0`` write, on every hart. At least one must find
-       the command busy and set ``cmderr`` 1. A monitor bound to the debug
-       module's ports stamps every DMI request, register request and
-       answer, and the test reports how many cycles after the command's
-       DMI request the core answered and the next DMI request arrived.
+     - The completion bound of abstract commands and every debug error that
+       the ports can reach. On every hart, reads of GPRs and CSRs and writes
+       are each followed back to back (a setup cycle right after the
+       command's last access cycle) by an ``abstractcs`` read, a ``data0``
+       read, a second command, a ``data0`` write or a ``cmderr`` clear, and
+       each must find the command finished with its result in place. A
+       monitor bound to the debug module's ports stamps every DMI request
+       and the core's register request and answer. The command's DMI request
+       must come in the first access cycle of its APB write and the answer
+       at most 2 cycles after it, and commands that the debug module refuses
+       must not reach the core. Then ``cmderr`` 2 for a 64-bit access,
+       ``aarpostincrement``, ``postexec``, a quick access and a memory
+       access, no command while ``cmderr`` is set, 3 for a missing CSR (with
+       ``data0`` unchanged) and a write of ``mhartid``, and 4 for a command
+       right behind a resume request, a running hart, a nonexistent hart, a
+       hart held by ``ndmreset`` and a hart of a cluster stopped by its
+       Q-channel. On the system bus, ``sberror`` 2 for the stopped cluster,
+       an unmapped address, a missing shared-memory offset and an SLVERR
+       range, 3 for a misaligned address, 4 for a 16-bit access, and
+       ``sbbusyerror`` for an ``sbaddress0`` write and an ``sbdata0`` read
+       during a DRAM read and an ``sbdata0`` write during a DRAM write, with
+       the DRAM latency at 200 to 250 cycles. No access may start while
+       ``sberror`` or ``sbbusyerror`` is set. ``cmderr`` 1 and a hart that
+       becomes unavailable while it owes an answer cannot be reached from the
+       ports (Interface specification, Abstract commands), and the test
+       checks the bound that rules them out instead. The debug module's own
+       testbench reaches ``cmderr`` 1 with a slow hart model.
    * - ``debug_step``
      - One hart per cluster steps through ``debug_step_code``. ``dpc``
        moves by one instruction with cause 4, the stepped ``vse16.v`` is in

@@ -3,6 +3,7 @@
 #include "fm_test_util.h"
 
 #include <algorithm>
+#include <functional>
 #include <memory>
 
 namespace fmh {
@@ -95,6 +96,16 @@ void halt_at(Debugger &debugger, Sim &sim, unsigned hart, uint32_t address) {
   }
   throw TestFailure(format("hart %u did not halt at 0x%08x in %u attempts, last dpc 0x%08x", hart, address,
                            kAttempts, dpc));
+}
+
+// Requests Q-channel stops until the cluster's cores are asleep
+void stop_cluster(Sim &sim, unsigned cluster) {
+  for (unsigned attempt = 0; attempt < 20; ++attempt) {
+    if (qchannel_request(sim, cluster) == QState::kStopped) return;
+    qchannel_release(sim, cluster);
+    sim.run(1000);
+  }
+  throw TestFailure(format("cluster %u denied every stop request", cluster));
 }
 
 unsigned dcsr_cause(uint32_t dcsr) { return (dcsr & kDcsrCauseMask) >> kDcsrCauseShift; }
@@ -313,35 +324,58 @@ DebugRecord &debug_record() {
   return record;
 }
 
-// Cycles from a command's DMI request to the next DMI request and to the
-// register request and answer that it made
+// Figures of the Interface specification, Debug module: the DMI request of
+// an access is made in its first access cycle, and an abstract command ends
+// at most kCommandBound cycles after its own DMI request
+constexpr uint64_t kDmiRequestOffset = 1;
+constexpr uint64_t kCommandBound = 2;
+constexpr uint32_t kPostExec = 1u << 18;
+constexpr unsigned kCmdTypeShift = 24;
+constexpr uint32_t kMissingCsr = 0x7C0;
+
+// Where the command of a recorded sequence met the debug module's ports
 struct CommandTiming {
-  uint64_t next_request;
-  uint64_t register_request;
-  uint64_t register_answer;
+  uint64_t request = 0;
+  bool answered = false;
+  uint64_t answer = 0;
+  size_t register_requests = 0;
+  uint64_t next_request = 0;
 };
 
-CommandTiming command_timing(const DebugRecord &record) {
-  const auto &requests = record.requests;
-  if (requests.size() < 2 || !requests[0].write || requests[0].address != kDmCommand) {
-    throw TestFailure(format("the monitor saw %zu DMI requests, expected a command write and one more access",
-                             requests.size()));
+CommandTiming command_timing(const DebugRecord &record, uint64_t setup) {
+  CommandTiming timing;
+  auto command = std::find_if(record.requests.begin(), record.requests.end(),
+                              [](const DebugRecord::Request &request) {
+                                return request.write && request.address == kDmCommand;
+                              });
+  if (command == record.requests.end()) throw TestFailure("the monitor saw no DMI request for a command write");
+  timing.request = command->cycle;
+  if (timing.request != setup + kDmiRequestOffset) {
+    throw TestFailure(format("the command's DMI request came %lld cycles after the setup cycle of its APB write, "
+                             "expected %llu", static_cast<long long>(timing.request - setup),
+                             static_cast<unsigned long long>(kDmiRequestOffset)));
   }
-  if (record.register_requests.empty() || record.register_answers.empty()) {
-    throw TestFailure(format("the monitor saw %zu register requests and %zu answers after a command",
-                             record.register_requests.size(), record.register_answers.size()));
+  if (command + 1 != record.requests.end()) timing.next_request = (command + 1)->cycle - timing.request;
+  timing.register_requests = record.register_requests.size();
+  for (uint64_t answer : record.register_answers) {
+    if (answer >= timing.request) {
+      timing.answered = true;
+      timing.answer = answer - timing.request;
+      break;
+    }
   }
-  const uint64_t command = requests[0].cycle;
-  return {requests[1].cycle - command, record.register_requests[0] - command,
-          record.register_answers[0] - command};
+  return timing;
 }
 
-// cmderr 1. A command and a second DMI access follow each other back to
-// back, and the second one must find the first still busy at least once.
-// Back to back means a setup cycle right after the command's last access
-// cycle, which is as close as APB allows.
+// Abstract commands against their completion bound, and every debug error
+// the ports can reach. A command is followed back to back by an access that
+// would set cmderr 1 or read stale data if the command were still busy: a
+// setup cycle right after the command's last access cycle, as close as APB
+// allows. cmderr 1 itself cannot be reached, because the bound ends every
+// command before the next DMI request.
 std::string test_debug_busy(Sim &sim, const Options &options) {
-  start(sim, 1000000);
+  start(sim, 1500000);
+  sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
   Debugger debugger(sim);
   debugger.activate();
   Target target(sim, options, kModeRegisters);
@@ -349,51 +383,245 @@ std::string test_debug_busy(Sim &sim, const Options &options) {
   target.wait_ready(all_harts());
   const uint32_t spin = target.symbol("debug_spin");
   DebugRecord &record = debug_record();
-  unsigned busy = 0;
-  unsigned attempts = 0;
+  unsigned commands = 0;
+  unsigned errors = 0;
+  uint64_t longest = 0;
   uint64_t shortest_gap = UINT64_MAX;
-  uint64_t longest_answer = 0;
-  uint64_t first_request = UINT64_MAX;
 
+  // Runs a command and the access behind it, and checks the command's timing
+  // at the debug module's ports. Commands that the debug module rejects by
+  // itself must not reach the core.
+  auto command = [&](uint32_t value, bool reaches_core, const std::function<void()> &follow) {
+    record.arm(&sim.env.cycle);
+    const uint64_t setup = sim.env.cycle;
+    debugger.write(kDmCommand, value);
+    follow();
+    sim.run(8);
+    record.armed = false;
+    const CommandTiming timing = command_timing(record, setup);
+    if (timing.next_request) shortest_gap = std::min(shortest_gap, timing.next_request);
+    if (!reaches_core) {
+      if (timing.register_requests) throw TestFailure(format("command 0x%08x reached the core", value));
+    } else {
+      if (!timing.answered) throw TestFailure(format("command 0x%08x got no answer from the core", value));
+      if (timing.answer > kCommandBound) {
+        throw TestFailure(format("command 0x%08x was answered %llu cycles after its DMI request, bound %llu", value,
+                                 static_cast<unsigned long long>(timing.answer),
+                                 static_cast<unsigned long long>(kCommandBound)));
+      }
+      longest = std::max(longest, timing.answer);
+    }
+    ++commands;
+  };
+  auto read_command = [](uint32_t regno) { return kAarSize32 | kTransfer | regno; };
+  auto write_command = [](uint32_t regno) { return kAarSize32 | kTransfer | kCommandWrite | regno; };
+  auto expect_cmderr = [&](unsigned expected, const std::string &what) {
+    const uint32_t cs = debugger.read(kDmAbstractCs);
+    if (cs & kAbstractBusy) throw TestFailure(format("%s: abstractcs 0x%08x shows busy", what.c_str(), cs));
+    const unsigned error = (cs & kCmdErrMask) >> kCmdErrShift;
+    if (error != expected) throw TestFailure(format("%s gave cmderr %u, expected %u", what.c_str(), error, expected));
+    if (error) {
+      debugger.write(kDmAbstractCs, kCmdErrMask);
+      ++errors;
+    }
+  };
+
+  // Every kind of follow-up access on every hart
+  uint32_t status = 0;
+  uint32_t data = 0;
   for (unsigned h = 0; h < kBuild.harts(); ++h) {
     halt_at(debugger, sim, h, spin);
-    for (unsigned variant = 0; variant < 3; ++variant) {
-      ++attempts;
-      record.arm(&sim.env.cycle);
-      debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 2));
-      if (variant == 0) debugger.write(kDmCommand, kAarSize32 | kTransfer | (kRegGpr + 3));
-      if (variant == 1) debugger.read(kDmData0);
-      if (variant == 2) debugger.write(kDmData0, 0);
-      sim.run(16);
-      record.armed = false;
-      const CommandTiming timing = command_timing(record);
-      shortest_gap = std::min(shortest_gap, timing.next_request);
-      longest_answer = std::max(longest_answer, timing.register_answer);
-      first_request = std::min(first_request, timing.register_request);
+    command(read_command(kRegGpr + 2), true, [&] { status = debugger.read(kDmAbstractCs); });
+    if (status & (kAbstractBusy | kCmdErrMask)) {
+      throw TestFailure(format("hart %u: abstractcs read right behind a command is 0x%08x", h, status));
+    }
+    expect_equal(debugger.read(kDmData0), expected_gpr(h, 2), format("hart %u data0 after reading x2", h));
 
-      const unsigned error = debugger.wait_command();
-      if (error != kCmdErrNone && error != kCmdErrBusy) {
-        throw TestFailure(format("hart %u: an access behind a command gave cmderr %u", h, error));
-      }
-      if (error == kCmdErrBusy) {
-        ++busy;
-        debugger.clear_cmderr();
-        expect_equal(debugger.read(kDmData0), expected_gpr(h, 2), "data0 after an access that found the command busy");
+    command(read_command(kRegGpr + 3), true, [&] { data = debugger.read(kDmData0); });
+    expect_equal(data, expected_gpr(h, 3), format("hart %u data0 read right behind a read of x3", h));
+    expect_cmderr(kCmdErrNone, "a data0 read right behind a command");
+
+    command(read_command(kRegGpr + 4), true, [&] { debugger.write(kDmCommand, read_command(kRegGpr + 5)); });
+    expect_cmderr(kCmdErrNone, "a command right behind a command");
+    expect_equal(debugger.read(kDmData0), expected_gpr(h, 5), format("hart %u data0 after two commands", h));
+
+    const uint32_t written = 0x0DD00000u | h;
+    debugger.write(kDmData0, written);
+    command(write_command(kRegGpr + 6), true, [&] { debugger.write(kDmData0, ~written); });
+    expect_cmderr(kCmdErrNone, "a data0 write right behind a command");
+    expect_equal(debugger.read(kDmData0), ~written, format("hart %u data0 written right behind a command", h));
+    expect_equal(debugger.read_register(kRegGpr + 6), written, format("hart %u x6 written by a command", h));
+    debugger.write_register(kRegGpr + 6, expected_gpr(h, 6));
+
+    command(read_command(kMissingCsr), true, [&] { debugger.write(kDmAbstractCs, kCmdErrMask); });
+    expect_cmderr(kCmdErrNone, "a cmderr clear right behind a failing command");
+
+    struct Csr {
+      uint32_t number;
+      uint32_t value;
+      const char *name;
+    };
+    const Csr csrs[] = {{kCsrMhartid, h, "mhartid"}, {kCsrMscratch, kScratchBase | h, "mscratch"},
+                        {kCsrDpc, spin, "dpc"},       {kCsrVl, kTargetVl, "vl"},
+                        {kCsrVtype, kTargetVtype, "vtype"}, {kCsrVlenb, kBuild.vlen() / 8, "vlenb"}};
+    for (const Csr &csr : csrs) {
+      command(read_command(csr.number), true, [&] { data = debugger.read(kDmData0); });
+      expect_equal(data, csr.value, format("hart %u %s read right behind its command", h, csr.name));
+    }
+    for (uint32_t counter : {kCsrMcycle, kCsrMinstret, kCsrMcycleh}) {
+      command(read_command(counter), true, [&] { status = debugger.read(kDmAbstractCs); });
+      if (status & (kAbstractBusy | kCmdErrMask)) {
+        throw TestFailure(format("hart %u: counter 0x%03x read gave abstractcs 0x%08x", h, counter, status));
       }
     }
+    debugger.write(kDmData0, 0x5A5A0000u | h);
+    command(write_command(kCsrMscratch), true, [&] { status = debugger.read(kDmAbstractCs); });
+    expect_cmderr(kCmdErrNone, "a write of mscratch");
+    expect_equal(debugger.read_register(kCsrMscratch), 0x5A5A0000u | h, format("hart %u mscratch after a write", h));
+    debugger.write_register(kCsrMscratch, kScratchBase | h);
     debugger.resume(h);
   }
 
-  const std::string timing =
-      format("the register request leaves %llu cycles and its answer comes %llu cycles after the command's DMI "
-             "request, the next DMI request %llu cycles after it",
-             static_cast<unsigned long long>(first_request), static_cast<unsigned long long>(longest_answer),
-             static_cast<unsigned long long>(shortest_gap));
-  if (busy == 0) {
-    throw TestFailure(format("no access found a command busy in %u attempts, so the busy rules were not checked: %s",
-                             attempts, timing.c_str()));
+  // cmderr 2, on the last hart, and no command runs while cmderr is set
+  const unsigned last = kBuild.harts() - 1;
+  halt_at(debugger, sim, last, spin);
+  const uint32_t unsupported[] = {kAarSize64 | kTransfer | (kRegGpr + 1), kAarSize32 | kTransfer | kPostIncrement | (kRegGpr + 1),
+                                  kAarSize32 | kPostExec | (kRegGpr + 1), 1u << kCmdTypeShift, 2u << kCmdTypeShift};
+  for (uint32_t value : unsupported) {
+    command(value, false, [&] { status = debugger.read(kDmAbstractCs); });
+    expect_equal((status & kCmdErrMask) >> kCmdErrShift, kCmdErrNotSupported,
+                 format("cmderr read right behind command 0x%08x", value));
+    if (value != unsupported[0]) {
+      expect_cmderr(kCmdErrNotSupported, format("command 0x%08x", value));
+      continue;
+    }
+    debugger.write(kDmData0, 0xDEAD0000u);
+    command(write_command(kRegGpr + 7), false, [] {});
+    expect_cmderr(kCmdErrNotSupported, "a write command sent with cmderr 2 set");
+    expect_equal(debugger.read_register(kRegGpr + 7), expected_gpr(last, 7), "x7 after a command sent with cmderr set");
   }
-  return format("%u of %u accesses found the command busy, %s", busy, attempts, timing.c_str());
+  command(kAarSize32 | (kRegGpr + 4), false, [] {});
+  expect_cmderr(kCmdErrNone, "a command without transfer");
+
+  // cmderr 3, with data0 left alone by a failed read
+  debugger.write(kDmData0, 0x600D0000u);
+  command(read_command(kMissingCsr), true, [] {});
+  expect_cmderr(kCmdErrException, "a read of a CSR the core does not have");
+  expect_equal(debugger.read(kDmData0), 0x600D0000u, "data0 after a failed read");
+  command(write_command(kCsrMhartid), true, [] {});
+  expect_cmderr(kCmdErrException, "a write of mhartid");
+  expect_equal(debugger.read_register(kCsrMhartid), last, "mhartid after a rejected write");
+
+  // cmderr 4: a resume still pending or done, a running hart, a nonexistent hart
+  debugger.select(last);
+  debugger.write(kDmControl, kDmActive | last << kHartSelShift | kResumeReq);
+  command(read_command(kRegGpr + 1), false, [] {});
+  expect_cmderr(kCmdErrHaltResume, "a command right behind a resume request");
+  debugger.wait_status(kAllResumeAck, "no resume acknowledge");
+  command(read_command(kRegGpr + 1), false, [] {});
+  expect_cmderr(kCmdErrHaltResume, "a command to a running hart");
+  debugger.select(kBuild.harts());
+  command(read_command(kRegGpr + 1), false, [] {});
+  expect_cmderr(kCmdErrHaltResume, "a command to a nonexistent hart");
+
+  // cmderr 4 for harts held by ndmreset, which reboot into WFI
+  sim.dram.write32(target.symbol("debug_mode"), kModePark);
+  debugger.select(0);
+  debugger.set_ndmreset(true);
+  command(read_command(kRegGpr + 1), false, [] {});
+  expect_cmderr(kCmdErrHaltResume, "a command during ndmreset");
+  debugger.set_ndmreset(false);
+  sim.run(5000);
+
+  // cmderr 4 and sberror 2 for a cluster stopped by its Q-channel
+  const unsigned stopped = kBuild.clusters - 1;
+  stop_cluster(sim, stopped);
+  debugger.select(stopped * kBuild.cores);
+  command(read_command(kRegGpr + 1), false, [] {});
+  expect_cmderr(kCmdErrHaltResume, "a command to a hart of a stopped cluster");
+  uint32_t value = 0;
+  unsigned error = debugger.sb_read(tcdm_base(stopped) + 0x40, value);
+  if (error != 2) throw TestFailure(format("a bus read of a stopped cluster gave sberror %u, expected 2", error));
+  ++errors;
+  qchannel_release(sim, stopped);
+
+  // sberror 2, 3 and 4, and no access while sberror is set
+  const uint32_t probe = kDramBase + 0x100040;
+  const uint32_t kept = sim.dram.read32(probe);
+  for (uint32_t address : {0x00001000u, tcdm_base(0) + kBuild.tcdm_bytes, kSlvErrBase}) {
+    error = debugger.sb_read(address, value);
+    if (error != 2) throw TestFailure(format("a bus read of 0x%08x gave sberror %u, expected 2", address, error));
+    ++errors;
+  }
+  debugger.sb_configure(0);
+  debugger.write(kDmSbAddress0, probe + 2);
+  debugger.write(kDmSbData0, ~kept);
+  if (debugger.sb_wait() != 3) throw TestFailure("a misaligned bus write did not give sberror 3");
+  debugger.write(kDmSbAddress0, probe);
+  debugger.write(kDmSbData0, ~kept);
+  debugger.sb_wait();
+  expect_equal(sim.dram.read32(probe), kept, "the DRAM word after a write with sberror set");
+  debugger.sb_clear_error();
+  debugger.write(kDmSbCs, 1u << kSbAccessShift);
+  debugger.write(kDmSbAddress0, probe);
+  debugger.write(kDmSbData0, ~kept);
+  if (debugger.sb_wait() != 4) throw TestFailure("a 16-bit bus write did not give sberror 4");
+  debugger.sb_clear_error();
+  expect_equal(sim.dram.read32(probe), kept, "the DRAM word after rejected bus writes");
+  errors += 2;
+
+  // sbbusyerror with a slow DRAM, for each access that can meet a busy bus
+  sim.dram.settings.latency_min = 200;
+  sim.dram.settings.latency_max = 250;
+  unsigned busy_seen = 0;
+  auto expect_busy_error = [&](const char *what) {
+    const uint32_t cs = debugger.read(kDmSbCs);
+    if (!(cs & kSbBusyError)) throw TestFailure(format("%s did not set sbbusyerror, sbcs 0x%08x", what, cs));
+    if (cs & kSbBusy) ++busy_seen;
+    sim.wait([&] { return !(debugger.read(kDmSbCs) & kSbBusy); }, 4000, "sbbusy to clear");
+    ++errors;
+  };
+  auto expect_no_access = [&](const char *what) {
+    debugger.write(kDmSbData0, ~kept);
+    sim.run(600);
+    if (debugger.read(kDmSbCs) & kSbBusy) throw TestFailure(format("a bus write started with sbbusyerror set (%s)", what));
+    expect_equal(sim.dram.read32(probe), kept, format("the DRAM word after a write with sbbusyerror set (%s)", what));
+    debugger.write(kDmSbCs, 2u << kSbAccessShift | kSbBusyError);
+    if (debugger.read(kDmSbCs) & kSbBusyError) throw TestFailure("sbbusyerror did not clear");
+  };
+
+  debugger.sb_configure(kSbReadOnAddr);
+  debugger.write(kDmSbAddress0, probe);
+  debugger.write(kDmSbAddress0, probe + 4);
+  expect_busy_error("an sbaddress0 write during a read");
+  expect_equal(debugger.read(kDmSbAddress0), probe, "sbaddress0 written during a read");
+  expect_equal(debugger.read(kDmSbData0), kept, "sbdata0 of the read");
+  debugger.sb_configure(0);
+  expect_no_access("after an sbaddress0 write");
+
+  debugger.sb_configure(kSbReadOnAddr);
+  debugger.write(kDmSbAddress0, probe);
+  debugger.read(kDmSbData0);
+  expect_busy_error("an sbdata0 read during a read");
+  expect_equal(debugger.read(kDmSbData0), kept, "sbdata0 of a read that met an sbdata0 read");
+  debugger.sb_configure(0);
+  expect_no_access("after an sbdata0 read");
+
+  const uint32_t next = probe + 8;
+  const uint32_t stored = 0xB0B00000u | (sim.env.random.word() & 0xFFFF);
+  debugger.write(kDmSbAddress0, next);
+  debugger.write(kDmSbData0, stored);
+  debugger.write(kDmSbData0, ~stored);
+  expect_busy_error("an sbdata0 write during a write");
+  expect_equal(sim.dram.read32(next), stored, "the DRAM word written while a second write met sbbusy");
+  debugger.sb_configure(0);
+  expect_no_access("after an sbdata0 write");
+  if (busy_seen == 0) throw TestFailure("sbbusy was never seen set behind an access that set sbbusyerror");
+
+  return format("%u commands answered within %llu cycles of their DMI request (longest %llu, next DMI request %llu "
+                "cycles later at the earliest), %u errors reached, cycles=%llu",
+                commands, static_cast<unsigned long long>(kCommandBound), static_cast<unsigned long long>(longest),
+                static_cast<unsigned long long>(shortest_gap), errors, static_cast<unsigned long long>(sim.env.cycle));
 }
 
 // Single step over ALU, vector and trapping instructions
@@ -756,16 +984,6 @@ std::string test_debug_ndmreset(Sim &sim, const Options &options) {
   debugger.resume(last);
   target.wait_ready(all_harts());
   return format("halted on reset at 0x%08x, cycles=%llu", entry, static_cast<unsigned long long>(sim.env.cycle));
-}
-
-// Requests Q-channel stops until the cluster's cores are asleep
-void stop_cluster(Sim &sim, unsigned cluster) {
-  for (unsigned attempt = 0; attempt < 20; ++attempt) {
-    if (qchannel_request(sim, cluster) == QState::kStopped) return;
-    qchannel_release(sim, cluster);
-    sim.run(1000);
-  }
-  throw TestFailure(format("cluster %u denied every stop request", cluster));
 }
 
 // A stopped cluster seen from the debugger
