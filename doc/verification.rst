@@ -92,6 +92,21 @@ AMOs and SC are left out of the store stream, since they are performed in
 the memory. Vector register contents are compared through the stores and
 scalar results that depend on them.
 
+Shared memory keeps its power-up contents, which the specification leaves
+undefined, so the reference cannot know what a byte holds before some master
+writes it. The reference therefore keeps one written bit per shared-memory
+byte. Stores, AMOs and SC of every core, vector stores of every lane, DMA
+writes (local or over the mesh) and the loader set it, and so do system bus
+writes, which the harness follows through the ``sbcs``, ``sbaddress0`` and
+``sbdata0`` writes that it makes on the APB. A scalar or vector load, an
+AMO or LR, or a DMA read that touches a byte whose bit is clear fails the
+test at once with the address, the hart (for the DMA, the hart that pushed
+the descriptor), its pc and the cycle of the commit. This is a fault of the
+test program, not of the design, and it is named before any mismatch it
+would cause. Without the trace the reference runs ahead of the RTL at boot,
+and such a read is reported with the cycle of the boot instead. The bits are
+never cleared, because no reset clears the SRAMs. L2 is not tracked.
+
 Some values are left to timing by the specification, so the reference
 cannot know them. With each commit we hand the RTL's destination value to
 the reference hart, and it uses that value only for the reads below.

@@ -61,7 +61,27 @@ void Reference::read(uint32_t address, void *data, size_t length) {
   }
 }
 
-void Reference::apb_write(uint32_t offset, uint32_t value) { fm_model_apb_write(model_, offset, value); }
+void Reference::apb_write(uint32_t offset, uint32_t value) {
+  constexpr uint32_t kSbCs = 0x400 + 4 * 0x38;
+  constexpr uint32_t kSbAddress0 = 0x400 + 4 * 0x39;
+  constexpr uint32_t kSbData0 = 0x400 + 4 * 0x3C;
+  constexpr uint32_t kSbAutoIncrement = 1u << 16;
+  fm_model_apb_write(model_, offset, value);
+  switch (offset & 0xFFCu) {
+    case kSbCs:
+      bus_increment_ = (value & kSbAutoIncrement) != 0;
+      break;
+    case kSbAddress0:
+      bus_address_ = value;
+      break;
+    case kSbData0:
+      fm_model_mark_written(model_, bus_address_ & ~3u, 4);
+      if (bus_increment_) bus_address_ += 4;
+      break;
+    default:
+      break;
+  }
+}
 
 int Reference::apb_read(uint32_t offset, uint32_t &value) { return fm_model_apb_read(model_, offset, &value); }
 
@@ -76,6 +96,19 @@ void Reference::enable_lockstep() {
   for (unsigned hart = 0; hart < pending_.size(); ++hart) fm_model_hold_interrupts(model_, hart, 1);
 }
 
+void Reference::report_unwritten_reads(uint64_t cycle, bool ahead) {
+  static const char *const kMasters[] = {"load", "vector load", "DMA read"};
+  fm_unwritten_read_t read;
+  while (fm_model_take_unwritten_read(model_, &read)) {
+    const std::string when = ahead ? format("in the reference's run ahead of the RTL from cycle %llu",
+                                            static_cast<unsigned long long>(cycle))
+                                   : format("committed in cycle %llu", static_cast<unsigned long long>(cycle));
+    env_.error(format("hart %u: %s of never-written shared memory at 0x%08x (pc 0x%08x), %s. Its contents are "
+                      "undefined, so the program must write it first",
+                      read.hart, kMasters[read.master], read.address, read.pc, when.c_str()));
+  }
+}
+
 bool Reference::run(uint64_t max_steps, uint32_t &exit_code, std::string &reason) {
   const unsigned harts = fm_model_hart_count(model_);
   fm_commit_t commit;
@@ -84,6 +117,7 @@ bool Reference::run(uint64_t max_steps, uint32_t &exit_code, std::string &reason
     bool progress = false;
     for (unsigned hart = 0; hart < harts; ++hart) {
       const fm_step_status_t status = fm_model_step(model_, hart, &commit);
+      report_unwritten_reads(env_.cycle, true);
       if (status != FM_STEP_STALLED && status != FM_STEP_HALTED) progress = true;
       if (fm_model_finished(model_, &exit_code)) return true;
     }
@@ -195,6 +229,7 @@ void Reference::check() {
         break;
       }
       stalled_since_[hart] = 0;
+      report_unwritten_reads(rtl.cycle, false);
       if (status == FM_STEP_HALTED) {
         env_.error(format("hart %u commits in the RTL but is not started in the reference", hart));
         queue.clear();

@@ -85,6 +85,9 @@ class Reference {
   };
 
   void compare(const CommitRecord &rtl, const fm_commit_t &model);
+  // Fails on every read of never-written shared memory that the last step
+  // made, either at the RTL commit of that cycle or while running ahead
+  void report_unwritten_reads(uint64_t cycle, bool ahead);
   void match_byte(unsigned hart, uint32_t address, uint8_t value, bool from_rtl);
 
   Env &env_;
@@ -99,6 +102,12 @@ class Reference {
   uint64_t traced_commits_ = 0;
   uint64_t timed_values_ = 0;
   uint64_t last_age_check_ = 0;
+
+  // Where a system bus write through the DMI window lands, so that the
+  // reference knows the shared memory it writes. A write that fails is
+  // marked too, which only makes the record of written bytes less strict.
+  uint32_t bus_address_ = 0;
+  bool bus_increment_ = false;
 };
 
 // Where the DPI trace entry points deliver

@@ -116,6 +116,28 @@ void fm_model_hold_interrupts(fm_model_t *model, unsigned hart, int hold);
 // as pending, DOORBELL, ACTIVITY and MISSES, and scalar loads from a race range.
 void fm_model_set_timed_value(fm_model_t *model, unsigned hart, uint32_t value);
 
+// Shared memory keeps its power-up contents, which the specification leaves
+// undefined, so the model tracks which bytes any master has written. Every
+// load, AMO or DMA read that touches a byte no one wrote is queued here and
+// still returns the model's zero. Writes that the model does not perform
+// itself, such as those of the debug module's system bus access, are marked
+// with fm_model_mark_written.
+typedef enum {
+  FM_MASTER_CORE = 0,
+  FM_MASTER_LANE = 1,
+  FM_MASTER_DMA = 2
+} fm_master_t;
+
+typedef struct {
+  uint32_t address;
+  uint32_t hart;
+  uint32_t pc;
+  fm_master_t master;
+} fm_unwritten_read_t;
+
+int fm_model_take_unwritten_read(fm_model_t *model, fm_unwritten_read_t *read);
+void fm_model_mark_written(fm_model_t *model, uint32_t address, size_t length);
+
 // Interrupt lines, as mip bit numbers (3 software, 7 timer, 11 external, 16 and up local)
 void fm_model_set_interrupt(fm_model_t *model, unsigned hart, unsigned bit, int level);
 

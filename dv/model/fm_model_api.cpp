@@ -67,6 +67,18 @@ int fm_model_write_memory(fm_model_t *model, uint32_t address, const void *data,
   return model->system.write_raw(address, static_cast<const uint8_t *>(data), length) ? 0 : -1;
 }
 
+int fm_model_take_unwritten_read(fm_model_t *model, fm_unwritten_read_t *read) {
+  auto &queue = model->system.unwritten_reads;
+  if (queue.empty()) return 0;
+  *read = queue.front();
+  queue.pop_front();
+  return 1;
+}
+
+void fm_model_mark_written(fm_model_t *model, uint32_t address, size_t length) {
+  model->system.mark_written(address, length);
+}
+
 int fm_model_add_error_range(fm_model_t *model, uint32_t base, uint32_t size) {
   if (size == 0) return -1;
   model->system.add_error_range(base, size);

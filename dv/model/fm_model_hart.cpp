@@ -858,7 +858,7 @@ uint32_t Hart::vector_load(uint32_t address, unsigned size) {
   if (!pmp_allows(address, size, AccessKind::kLoad, data_priv())) throw Trap{kLoadAccess, address};
   if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) throw Trap{kLoadAccess, address};
   uint32_t value = 0;
-  if (!system_.load(*this, address, size, value)) throw Trap{kLoadAccess, address};
+  if (!system_.load(*this, address, size, value, FM_MASTER_LANE)) throw Trap{kLoadAccess, address};
   return value;
 }
 

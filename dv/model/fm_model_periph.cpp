@@ -112,6 +112,7 @@ uint32_t System::dma_transfer(const DmaDescriptor &d) {
       for (uint32_t offset = 0; offset < d.length; offset += 4) {
         uint8_t word[4];
         if (!dma_reachable(source + offset) || !dma_reachable(destination + offset)) return kDmaError;
+        check_written(source + offset, 4, d.hart, harts[d.hart]->pc(), FM_MASTER_DMA);
         read_raw(source + offset, word, 4);
         write_raw(destination + offset, word, 4);
       }
@@ -130,6 +131,7 @@ uint32_t System::dma_push(unsigned cluster, unsigned core) {
   if (unit.queue.size() >= kDmaQueueDepth) return 0xFFFFFFFFu;
   DmaDescriptor descriptor = unit.staging[core];
   descriptor.id = unit.next_id;
+  descriptor.hart = cluster * config.cores_per_cluster + core;
   unit.next_id = (unit.next_id + 1) % kDmaQueueDepth;
   unit.descriptor_status[descriptor.id] = kDmaPending;
   unit.queue.push_back(descriptor);

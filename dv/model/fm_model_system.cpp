@@ -13,6 +13,7 @@ System::System(const fm_model_config_t &model_config) : config(model_config) {
   clusters.resize(config.clusters);
   for (unsigned c = 0; c < config.clusters; ++c) {
     clusters[c].tcdm.assign(config.tcdm_bytes, 0);
+    clusters[c].written.assign(config.tcdm_bytes, false);
     clusters[c].event_status.assign(config.cores_per_cluster, 0);
     clusters[c].event_mask.assign(config.cores_per_cluster, 0);
     clusters[c].event_irq_mask.assign(config.cores_per_cluster, 0);
@@ -81,7 +82,37 @@ bool System::write_raw(uint32_t address, const uint8_t *data, size_t length) {
   return true;
 }
 
+std::vector<bool> *System::written_flags(uint32_t address, size_t length, uint32_t &offset) {
+  if (address < kTcdmBase || address >= kL2Base) return nullptr;
+  const uint32_t cluster = (address - kTcdmBase) / kTcdmStride;
+  offset = (address - kTcdmBase) % kTcdmStride;
+  if (cluster >= clusters.size() || offset + length > clusters[cluster].tcdm.size()) return nullptr;
+  return &clusters[cluster].written;
+}
+
+void System::mark_written(uint32_t address, size_t length) {
+  for (size_t i = 0; i < length; ++i) {
+    uint32_t offset = 0;
+    std::vector<bool> *written = written_flags(address + static_cast<uint32_t>(i), 1, offset);
+    if (written) (*written)[offset] = true;
+  }
+}
+
+// One record per access, at its first byte that was never written
+void System::check_written(uint32_t address, size_t length, unsigned hart, uint32_t pc, fm_master_t master) {
+  constexpr size_t kQueueLimit = 64;
+  for (size_t i = 0; i < length; ++i) {
+    const uint32_t byte = address + static_cast<uint32_t>(i);
+    uint32_t offset = 0;
+    const std::vector<bool> *written = written_flags(byte, 1, offset);
+    if (!written || (*written)[offset]) continue;
+    if (unwritten_reads.size() < kQueueLimit) unwritten_reads.push_back(fm_unwritten_read_t{byte, hart, pc, master});
+    return;
+  }
+}
+
 void System::write_notify(uint32_t address, size_t length) {
+  mark_written(address, length);
   for (auto &hart : harts) {
     for (uint32_t word = address & ~3u; word < address + length; word += 4) hart->clear_reservation_if(word);
   }
@@ -126,7 +157,7 @@ bool System::fetch16(Hart &, uint32_t address, uint16_t &value) {
   return true;
 }
 
-bool System::load(Hart &hart, uint32_t address, unsigned size, uint32_t &value) {
+bool System::load(Hart &hart, uint32_t address, unsigned size, uint32_t &value, fm_master_t master) {
   if (error_response(address, size)) return false;
   if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) {
     if (size != 4) return false;
@@ -134,6 +165,7 @@ bool System::load(Hart &hart, uint32_t address, unsigned size, uint32_t &value) 
   }
   const uint8_t *bytes = locate(address, size, false);
   if (!bytes) return false;
+  check_written(address, size, hart.id(), hart.pc(), master);
   value = 0;
   for (unsigned i = 0; i < size; ++i) value |= static_cast<uint32_t>(bytes[i]) << (8 * i);
   return true;
@@ -160,6 +192,7 @@ bool System::amo(Hart &hart, uint32_t address, AmoOp op, uint32_t operand, uint3
   if (!tcdm) return false;
   uint8_t *bytes = locate(address, 4, false);
   if (!bytes) return false;
+  check_written(address, 4, hart.id(), hart.pc(), FM_MASTER_CORE);
   std::memcpy(&old, bytes, 4);
   if (op == AmoOp::kLr) return is_local_tcdm(hart, address, 4);
   uint32_t result = old;

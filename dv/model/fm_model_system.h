@@ -182,6 +182,7 @@ struct DmaDescriptor {
   uint32_t destination_stride2 = 0;
   uint32_t count2 = 0;
   uint32_t id = 0;
+  unsigned hart = 0;
 };
 
 enum DmaStatus : uint32_t { kDmaPending = 0, kDmaDone = 1, kDmaError = 2, kDmaAborted = 3 };
@@ -199,6 +200,7 @@ constexpr uint32_t kTimedEvents = 1u << kEventDma | 1u << kEventDoorbell | 1u <<
 // Per-cluster peripherals: event and barrier unit, DMA, host-facing state
 struct Cluster {
   std::vector<uint8_t> tcdm;
+  std::vector<bool> written;
 
   // Event and barrier unit, per core where banked
   std::vector<uint32_t> event_status;
@@ -242,10 +244,16 @@ class System {
 
   // Bus accesses from a hart, false for an access fault
   bool fetch16(Hart &hart, uint32_t address, uint16_t &value);
-  bool load(Hart &hart, uint32_t address, unsigned size, uint32_t &value);
+  bool load(Hart &hart, uint32_t address, unsigned size, uint32_t &value,
+            fm_master_t master = FM_MASTER_CORE);
   bool store(Hart &hart, uint32_t address, unsigned size, uint32_t value);
   bool amo(Hart &hart, uint32_t address, AmoOp op, uint32_t operand, uint32_t &old);
   bool is_local_tcdm(const Hart &hart, uint32_t address, unsigned size) const;
+
+  // Shared-memory bytes that some master has written, and reads of the others
+  void mark_written(uint32_t address, size_t length);
+  void check_written(uint32_t address, size_t length, unsigned hart, uint32_t pc, fm_master_t master);
+  std::deque<fm_unwritten_read_t> unwritten_reads;
 
   // Ranges whose accesses get an error response, as a testbench memory model injects them
   void add_error_range(uint32_t base, uint32_t size);
@@ -271,6 +279,7 @@ class System {
 
  private:
   uint8_t *locate(uint32_t address, size_t length, bool allocate);
+  std::vector<bool> *written_flags(uint32_t address, size_t length, uint32_t &offset);
   bool periph_read(Hart &hart, uint32_t offset, uint32_t &value);
   bool periph_write(Hart &hart, uint32_t offset, uint32_t value);
   uint32_t dma_push(unsigned cluster, unsigned core);
