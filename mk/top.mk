@@ -29,12 +29,14 @@ TOP_TESTS_GATING := gating_barrier barrier_release
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
 TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
+TOP_TESTS_RESET := reset_skew
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
 TOP_TESTS_COMMON += $(TOP_TESTS_VECTOR)
 TOP_TESTS_COMMON += $(TOP_TESTS_VLSU)
 TOP_TESTS_COMMON += $(TOP_TESTS_START)
+TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
