@@ -30,6 +30,7 @@ TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
 TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew
+TOP_TESTS_LOAD := load_use
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -37,6 +38,7 @@ TOP_TESTS_COMMON += $(TOP_TESTS_VECTOR)
 TOP_TESTS_COMMON += $(TOP_TESTS_VLSU)
 TOP_TESTS_COMMON += $(TOP_TESTS_START)
 TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
+TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
 TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
@@ -62,6 +64,7 @@ TOP_VECTOR_PROGRAMS := vector_ops vector_chain
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGRAMS)))
 TOP_PROGRAMS += $(SW_BUILD)/top/fence_vector_store.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
+TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
