@@ -490,6 +490,25 @@ prints one result line, for example
        write and read as soon as its harts read as available, and the
        rerun must give the full output, compared in end state.
      - DR-7
+   * - ``reset_skew``
+     - both
+     - Accesses in every cycle from the first one after a reset to 4 cycles
+       past the reset skew of the cluster units (Interface specification,
+       Reset), one reset per access and cycle: a ``BOOT_ADDR`` and ``ID``
+       read, a ``DOORBELL`` write to the last cluster, a debug access, a
+       system bus read of a shared-memory word written before the reset, and
+       a Q-channel request on the last cluster. This is done after the block
+       reset (the debug access is the ``dmactive`` write that must come
+       first), after ``ndmreset`` ends (every hart parked in WFI, the debug
+       access a ``dpc`` read of a hart with a halt request), and after QREQn
+       of the last cluster rises while every other core loads from that
+       cluster's shared memory (``mesh_stop``). Register accesses must
+       complete with the right value, the bus read must return the word or
+       ``sberror`` 2, the command must succeed with ``dpc`` at
+       ``BOOT_ADDR`` or give ``cmderr`` 4, the hart must then halt there,
+       and a Q-channel request must be answered, after which the cluster
+       runs again. No remote load may hang or return a wrong value.
+     - DR-7, DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM
