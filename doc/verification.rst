@@ -493,8 +493,10 @@ prints one result line, for example
    * - ``reset_skew``
      - both
      - Accesses in every cycle from the first one after a reset to 4 cycles
-       past the reset skew of the cluster units (Interface specification,
-       Reset), one reset per access and cycle: a ``BOOT_ADDR`` and ``ID``
+       past the release of the cluster's unit resets (2 cycles after the
+       block reset and ``ndmreset``, 4 after QREQn rises, as in Interface
+       specification, Reset timing), one reset per access and cycle: a
+       ``BOOT_ADDR`` and ``ID``
        read, a ``DOORBELL`` write to the last cluster, a debug access, a
        system bus read of a shared-memory word written before the reset, and
        a Q-channel request on the last cluster. This is done after the block
@@ -507,7 +509,8 @@ prints one result line, for example
        ``sberror`` 2, the command must succeed with ``dpc`` at
        ``BOOT_ADDR`` or give ``cmderr`` 4, the hart must then halt there,
        and a Q-channel request must be answered, after which the cluster
-       runs again. No remote load may hang or return a wrong value.
+       runs again. QACCEPTn must rise exactly 2 cycles after QREQn, and no
+       remote load may hang or return a wrong value.
      - DR-7, DR-10
    * - ``mesh_drain``
      - both

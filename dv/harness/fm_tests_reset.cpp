@@ -6,13 +6,17 @@ namespace fmh {
 
 namespace {
 
-// The reset of every cluster unit trails the end of the reset seen at the
-// ports by up to kResetSkew cycles (Interface specification, Reset). Each
-// access is made in every cycle from the first one after the reset to
-// kResetSkew + kSkewMargin cycles after it.
-constexpr unsigned kResetSkew = 0;
+// Interface specification, Reset timing: counted from the first cycle in
+// which the reset seen at the ports has ended, the unit resets of a cluster
+// are released 2 cycles later after the block reset (cycle E+2) and after
+// ndmreset, and 4 cycles after QREQn rises on a Q-channel exit (X+4), where
+// QACCEPTn rises in X+2. Each access is made in every cycle from the first
+// one after the reset to kSkewMargin cycles past the unit resets.
+constexpr unsigned kBlockResetSkew = 2;
+constexpr unsigned kNdmresetSkew = 2;
+constexpr unsigned kExitSkew = 4;
+constexpr unsigned kExitAcceptRise = 2;
 constexpr unsigned kSkewMargin = 4;
-constexpr unsigned kSkewCycles = kResetSkew + kSkewMargin + 1;
 
 constexpr uint32_t kModePark = 2;
 constexpr uint32_t kBusWordOffset = 0x7E00;
@@ -133,7 +137,7 @@ void sweep_block_reset(Sim &sim, Outcomes &outcomes) {
   if (debugger.sb_write(bus_word, bus_value)) throw TestFailure("the system bus write before the resets failed");
 
   for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay < kSkewCycles; ++delay) {
+    for (unsigned delay = 0; delay <= kBlockResetSkew + kSkewMargin; ++delay) {
       const std::string when = format("%u cycles after the block reset", delay);
       sim.assert_reset();
       sim.run(Sim::kResetCycles);
@@ -184,7 +188,7 @@ void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
   if (debugger.sb_write(bus_word, bus_value)) throw TestFailure("the system bus write before the resets failed");
 
   for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay < kSkewCycles; ++delay) {
+    for (unsigned delay = 0; delay <= kNdmresetSkew + kSkewMargin; ++delay) {
       const std::string when = format("%u cycles after ndmreset cleared", delay);
       const bool halting = access == Access::kDebug;
       if (halting) debugger.request_halt(last);
@@ -255,12 +259,13 @@ void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, u
   sim.wait([&] { return total(0) >= 16 * loaders; }, 400000, "remote loads from every loader");
 
   for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay < kSkewCycles; ++delay) {
+    for (unsigned delay = 0; delay <= kExitSkew + kSkewMargin; ++delay) {
       const std::string when = format("%u cycles after QREQn rose", delay);
       stop(sim, target);
       const bool halting = access == Access::kDebug;
       if (halting) debugger.request_halt(target_hart);
       sim.dram.write32(checked, 0);
+      const uint64_t exit = sim.env.cycle;
       sim.qchannel.release(target);
       sim.run(delay);
       switch (access) {
@@ -295,7 +300,14 @@ void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, u
           break;
       }
       ++outcomes.accesses;
-      sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
+      if (access != Access::kQChannel) {
+        sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
+        if (sim.qchannel.last_change(target) != exit + kExitAcceptRise) {
+          throw TestFailure(format("QACCEPTn rose %llu cycles after QREQn, expected %u",
+                                   static_cast<unsigned long long>(sim.qchannel.last_change(target) - exit),
+                                   kExitAcceptRise));
+        }
+      }
       sim.wait([&] { return sim.dram.read32(checked) != 0; }, 400000,
                "the target cluster's check of its region after the restart");
       const uint64_t loads = total(0);
@@ -318,9 +330,10 @@ std::string test_reset_skew(Sim &sim, const Options &options) {
   sweep_block_reset(sim, outcomes);
   sweep_ndmreset(sim, options, outcomes);
   sweep_qchannel_exit(sim, options, outcomes, remote_loads);
-  return format("skew %u cycles, cycles 0 to %u after each reset: %s, %llu remote loads, cycles=%llu", kResetSkew,
-                kSkewCycles - 1, outcomes.text().c_str(), static_cast<unsigned long long>(remote_loads),
-                static_cast<unsigned long long>(sim.env.cycle));
+  return format("cycles 0 to %u after the block reset and ndmreset, 0 to %u after QREQn rose: %s, %llu remote loads, "
+                "cycles=%llu",
+                kBlockResetSkew + kSkewMargin, kExitSkew + kSkewMargin, outcomes.text().c_str(),
+                static_cast<unsigned long long>(remote_loads), static_cast<unsigned long long>(sim.env.cycle));
 }
 
 const RegisterTests registered({
