@@ -569,6 +569,19 @@ prints one result line, for example
        match the reference. On the large build elements i and i + 128
        write one byte, and the later element must remain.
      -
+   * - ``load_use``
+     - both
+     - Core 0 alone times loops of eight instructions per pass with
+       ``mcycle``: ALU instructions, a chain of loads in which each base is
+       the previous load's destination, the same chain with each load
+       overwriting its own base, and eight independent loads. Each loop
+       runs warm for 64 and for 32 passes, and the difference gives the
+       cycles of one pass. The chains must take 5 and 6 cycles per load,
+       and the independent loads exactly as long as the ALU instructions,
+       as in Interface specification, Scalar core (local load and store
+       timing). The loop counter, branch and branch bubbles fit in a
+       chain's stall cycles, so they do not add to it.
+     -
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
