@@ -81,8 +81,7 @@ void doorbell_write(Sim &sim, unsigned cluster, const char *when) {
 // A system bus read of a word written before the reset. Shared memory keeps
 // its contents, so the read returns that word or, while the cluster is
 // still in reset, an error.
-void bus_read(Sim &sim, Debugger &debugger, uint32_t address, uint32_t expected, Outcomes &outcomes,
-              const char *when) {
+void bus_read(Debugger &debugger, uint32_t address, uint32_t expected, Outcomes &outcomes, const char *when) {
   uint32_t value = 0;
   const unsigned error = debugger.sb_read(address, value);
   if (error == 2) {
@@ -93,7 +92,6 @@ void bus_read(Sim &sim, Debugger &debugger, uint32_t address, uint32_t expected,
     throw TestFailure(format("system bus read of 0x%08x %s gave sberror %u and 0x%08x, expected 0x%08x or sberror 2",
                              address, when, error, value, expected));
   }
-  (void)sim;
 }
 
 // A Q-channel request may be accepted or denied, but must be answered, and
@@ -158,7 +156,7 @@ void sweep_block_reset(Sim &sim, Outcomes &outcomes) {
           break;
         case Access::kBus:
           debugger.activate();
-          bus_read(sim, debugger, bus_word, bus_value, outcomes, when.c_str());
+          bus_read(debugger, bus_word, bus_value, outcomes, when.c_str());
           break;
         case Access::kQChannel:
           qchannel_probe(sim, last, outcomes, when.c_str());
@@ -220,7 +218,7 @@ void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
           break;
         }
         case Access::kBus:
-          bus_read(sim, debugger, bus_word, bus_value, outcomes, when.c_str());
+          bus_read(debugger, bus_word, bus_value, outcomes, when.c_str());
           break;
         case Access::kQChannel:
           qchannel_probe(sim, last_cluster, outcomes, when.c_str());
@@ -292,7 +290,7 @@ void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, u
           break;
         }
         case Access::kBus:
-          bus_read(sim, debugger, bus_word, kStopPattern, outcomes, when.c_str());
+          bus_read(debugger, bus_word, kStopPattern, outcomes, when.c_str());
           break;
         case Access::kQChannel:
           sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
