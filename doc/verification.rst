@@ -66,6 +66,13 @@ stops at the end of that cycle with the first message as its result.
      - Reads ELF32 program segments and symbols with the reference model's
        reader, writes them into the DRAM model and the reference, and
        clears the test mailbox at ``0x9000_0000``.
+   * - Cycle profile
+     - Monitors bound into every core and vector unit (``fm_dv_core_monitor``
+       and ``fm_dv_vector_monitor``) put each cycle of the core, the
+       sequencer and each vector pipe into one class and report it to the
+       harness, which adds the classes up between a hart's reads of
+       ``mcycle``. They only read signals. The kernel tests print the
+       result as ``profile`` lines (see Kernel figures).
 
 Comparison with the reference model
 -----------------------------------
@@ -160,7 +167,7 @@ Tests
 
 Each test is one run of the harness, selected with ``+test=NAME``. It
 prints one result line, for example
-``top large softmax_random seed=1: PASS cycles=215 worst=3.58e-04 compare=lockstep (300 commits)``.
+``top large softmax_random seed=1: PASS cycles=253 cold=280 together=253,253,255,253 (cold=253,253,255,253, starts within 27 cycles) worst=2.16e-05 compare=lockstep (1533 commits) timed=42``.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -180,20 +187,22 @@ prints one result line, for example
      -
    * - ``softmax_random``, ``softmax_equal``, ``softmax_dominant``
      - both
-     - Cluster 0 is booted over APB. Core 0 brings two 256-element Q7.8
-       rows from DRAM with the DMA, runs the kernel on each (two LMUL=8
-       ``vle16``, ``vredmax``, ``vexp.vx``, ``vwredsumu``, ``vrecmul.vx``,
-       two ``vse16``), returns the rows with the DMA and writes
-       ``HOST_IRQ``. The harness sees ``o_irq`` rise, clears
-       ``IRQ_STATUS`` and sees it fall. The results must equal the
-       reference bit for bit and lie within 2^-7 of the float64 softmax of
-       the same inputs. Rows are random in [-8, 8), all equal, or one
-       maximum with the other 255 elements 5 to 7 below it.
+     - Cluster 0 is booted over APB. Core 0 brings 256-element Q7.8 rows
+       from DRAM with the DMA and runs the kernel (two LMUL=8 ``vle16``,
+       ``vmax.vv``, ``vredmax``, ``vexp.vx``, ``vwredsumu``,
+       ``vrecmul.vx``, two ``vse16``) on two rows alone. Then every core
+       runs two rows of its own at the same time. Core 0 returns the rows
+       with the DMA and writes ``HOST_IRQ``. The harness sees ``o_irq``
+       rise, clears ``IRQ_STATUS`` and sees it fall. The results must
+       equal the reference bit for bit and lie within 2^-7 of the float64
+       softmax of the same inputs. Rows are random in [-8, 8), all equal,
+       or one maximum with the other 255 elements 5 to 7 below it.
      - DR-4
    * - ``softmax_target``
      - large
-     - The random rows again, failing when the second row takes more than
-       256 cycles.
+     - The random rows again, failing when the second row of core 0
+       alone, or the second row of any core while all of them run, takes
+       more than 256 cycles.
      - DR-12
    * - ``gemm``
      - both
@@ -601,34 +610,94 @@ the reference. The reset tests and ``mesh_bank`` compare end state only,
 and ``dma_queue``, ``reset_qchannel_traffic``, ``reset_epoch`` and
 ``reset_epoch_load`` check themselves.
 
-Softmax cycles are measured by the program. It reads ``mcycle`` right
-before the first ``vle16`` and right after the ``fence`` that follows the
-last ``vse16``, and stores both in DRAM. The figure is that of the second
-row, which runs the same code as the first, warm in the instruction cache,
-with its input already in shared memory. That is how the kernel runs on
-every row of a layer but the first. The first row, whose window includes
-instruction-cache refills from DRAM, is reported beside it as ``cold``. On
-the small build a row does not fit in the register file, so the program
-takes it in strips of VLMAX elements, and the figure is reported only.
+Kernel figures
+~~~~~~~~~~~~~~
+
+Both kernels time themselves with ``mcycle``. A program keeps its readings
+in shared memory and copies them to DRAM with the DMA only after the last
+measured window, because a ``fence`` in a window would otherwise wait for a
+posted store to DRAM, whose latency the seed sets.
+
+Softmax reads ``mcycle`` right before the first ``vle16`` of a row and
+right after the ``fence`` that follows its last ``vse16``. Core 0 first
+runs a pair of rows alone, then every core runs a pair of its own at the
+same time, each pair 32 bytes further along the banks than the one before,
+so that cores that stream in step hit different banks. The figure of a
+pair is its second row, which runs the same code as the first, warm in the
+L0, with its input already in shared memory. That is how the kernel runs
+on every row of a layer but the first. The first row, whose window includes
+instruction fetches from the shared cache or DRAM, is reported beside it
+as ``cold``. The result line gives the figure of core 0 alone
+(``cycles``), then those of every core together (``together``) and how
+many cycles apart their second rows started. On the small build a row does
+not fit in the register file, so the program takes it in strips of VLMAX
+elements, and the figures are reported only.
 
 The GEMM computes C = A x B with A, B and C 64x64 INT8 matrices. Core 0
-brings A and B into shared memory with two DMA descriptors and releases
-the other cores with a software event. A is stored row-major with rows
-padded to 68 bytes, which puts the eight rows of a block on different
+brings A and B into shared memory with two DMA descriptors. While they
+run, it goes once through the measured code of one block with ``vl`` = 0,
+which changes no data and leaves the code in the instruction cache, and
+then releases the other cores with a software event. A is stored row-major with rows
+padded to 68 bytes, which puts the four rows of a block on different
 banks. B is packed by the harness so that each word holds four
-consecutive k of one column, so one unit-stride ``vle32`` at LMUL=2 loads
-four k of 16 columns (8 on the small build). Each core takes an equal
-share of the rows and works in blocks of 8 rows by VLMAX columns. A block
-keeps eight accumulators, and for every four k it loads B once and issues
-eight ``vdot4.vx``, one per row, each with a scalar load of four A bytes.
-The block is then requantized with ``vrequant.vx`` (the scale is drawn per
-seed, the shift is 16), packed four rows to a word as B is, and stored.
-After a ``fence`` and a barrier core 0 returns C with the DMA. Each core
-records ``mcycle`` around its compute loop, and core 0 also around the
-whole kernel, from before the first DMA push to the completion of the
-last. The figures are the MACs of one core (64^3 divided by the cores)
-over the slowest core's compute loop and over the whole kernel, against a
-peak of 16 MACs per cycle per core (8 on the small build).
+consecutive k of one column, so one unit-stride ``vle32`` at LMUL=4 loads
+four k of 32 columns (16 on the small build). Each core takes an equal
+share of the rows and works in blocks of 4 rows by VLMAX columns at
+LMUL=4. A block keeps four accumulators, and for every four k it loads B
+once and issues four ``vdot4.vx``, one per row, each with a scalar load of
+four A bytes. The block is then requantized in place with ``vrequant.vx``
+(the scale is drawn per seed, the shift is 16), packed four rows to a word
+as B is, and stored. After a ``fence`` and a barrier core 0 returns C with
+the DMA. Each core records ``mcycle`` around its compute loop, and core 0
+also around the whole kernel, from before the first DMA push to the
+completion of the last. The figures are the MACs of one core (64^3 divided
+by the cores) over the slowest core's compute loop and over the whole
+kernel, against a peak of 16 MACs per cycle per core (8 on the small
+build).
+
+The kernel tests also print where the cycles of a measured window went,
+from the cycle profile monitors. For the GEMM the window is the slowest
+core's compute loop, divided by its eight blocks (32 on the small build),
+and core 0's warm-up pass is printed beside it.
+For softmax it is each second row. A line gives cycles per block, for
+example ``profile   mul busy=512.0 raw=0.0 ...``. The classes are:
+
+.. list-table:: Cycle profile classes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Line
+     - Classes
+   * - ``core``
+     - ``issue`` (an instruction left decode), ``fetch`` (no instruction
+       from the L0), ``operand`` (a source not ready, such as a load's
+       data), ``queue-full`` (a vector instruction held in write-back
+       because the four-entry issue queue is full), ``vector-result``
+       (waiting for a scalar result or a serialized vector instruction),
+       ``memory`` (the data port not granted, or a scalar access held
+       behind an overlapping vector one), ``wb-wait`` (a fence or another
+       write-back wait), ``other``, and ``gated`` (the core's clock was off).
+   * - ``sequencer``
+     - ``dispatch``, ``full-alu``, ``full-mul``, ``full-nlu``,
+       ``full-lsu`` (the instruction in decode waits for room in its pipe's
+       queue), ``sb-full`` (no free scoreboard entry), ``store-wait`` (a
+       memory instruction waits for the core's scalar stores), ``empty``
+       (the issue queue had nothing), and ``gated``.
+   * - ``alu``, ``mul``, ``nlu``, ``lsu``
+     - ``busy`` (a group issued, or for the load-store unit, at least one
+       lane request granted), ``raw``, ``waw``, ``war`` (the scoreboard
+       holds the group behind an older instruction), ``bank-rule`` (a
+       register-file read port or W1 slot is taken), ``tcdm`` (a lane
+       request waits for its bank), ``hold`` (a micro-op that waits on
+       something else, such as the load-store unit's responses or the ALU's
+       mask and scalar holds), and ``empty``.
+   * - ``tcdm``
+     - Lane requests waiting for a bank, counted per lane and cycle.
+
+With ``+profile_trace=HART,WINDOW`` the harness also prints the classes of
+every cycle of one window, where window ``w`` of a hart starts at its
+``w``-th read of ``mcycle``. ``+profile_trace=0,3`` gives the warm row of
+core 0 alone, and ``+profile_trace=1,2`` the compute loop of core 1.
 
 The vector programs run on every core of cluster 0 and of the last
 cluster at once, each core in its own 8 KiB of its cluster's shared
@@ -712,9 +781,12 @@ reference.
 
 The RTL is the only design the harness runs. Its own checkers (the AXI
 protocol and hold rules, the Q-channel handshake, the interrupt monitor and
-the watchdog) fire only when the RTL breaks a rule. Every row of the mutant
-table runs a unit test today, so no mutant yet shows these checkers
-catching a fault.
+the watchdog) fire only when the RTL breaks a rule. Four rows of the mutant
+table run a top-level test (see Mutants). ``M58`` and ``M59`` in the
+cluster's peripheral bus and data-port demultiplexer were caught by RTL
+assertions in ``traffic``, and ``M60`` and ``M61`` in the host registers
+by ``apb_registers``, whose check of two DMI window accesses in a row was
+added for ``M61``.
 
 Cover points
 ------------
@@ -825,12 +897,13 @@ The open items are listed once, under Known issues in the README.
 Continuous integration
 ----------------------
 
-``make ci`` is the test command of the README and of ``.ci/run``. Its four
-stages (elab, lint, test and mutants) run in one make with ``-k`` on
-``JOBS`` job slots. The tests start first, because the top-level
+``make ci`` is the test command of the README and of ``.ci/run``. Its five
+stages (elab, lint, test, formal and mutants) run in one make with ``-k``
+on ``JOBS`` job slots. The tests start first, because the top-level
 harnesses and their tests are the longest chain, and the mutants come last,
-so that the copies they compile find the unit models in the compiler cache. For every stage the run prints how long
-after the start it finished, and then the total. Every target prints a
+so that the copies they compile find the unit models in the compiler cache.
+The proofs fill the job slots while the long compiles run. For every stage
+the run prints how long after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
 these lines, for example ``ci: 212 passed, 3 failed``, and a target that
 ends without its line counts as one failure. The exit status is non-zero
@@ -867,10 +940,13 @@ to compile each file once and to keep both cores busy:
   (``build/harness/top-large/NAME.result``), so the tests of both builds
   run as parallel jobs. Each prints its result line, and an unexpected
   failure also prints the tail of its log.
-* Every mutant is a make target of its own and runs its test in a copy of
-  the tree with a recursive make. A mutant counts as killed only when its
+* Every mutant is a make target of its own and runs only its own test in
+  a copy of the tree with a recursive make. It starts once that test has
+  run on the unchanged RTL, so that the copy finds every file the fault
+  does not change in the cache. A mutant counts as killed only when its
   test ran and reported more failures than the known issues it lists. A
   build error or a time-out is reported as such and fails the run.
+* Every formal proof is a make job of its own.
 * ``test-vector`` takes known issues from the same list. A check of the
   vector testbench that names itself in its failure line, as in
   ``(check dot_memory_rate)``, is known when the list has a line
@@ -879,117 +955,115 @@ to compile each file once and to keep both cores busy:
 Run time
 ~~~~~~~~
 
-The figures below were taken with ``taskset -c 0,1`` and ``JOBS=2`` on a
-machine with 8 cores that other work shared at the same time (load average
-20 to 40), so the wall times are several times what a machine of our own
-would give. The CPU time (user) is the better guide.
+Run times are given in CPU seconds (user and system), because the machine
+that measured them was shared with other work at a load of 25 to 30 on 8
+cores, which stretched wall times to two or three times the CPU time. Each
+recipe ran under a make ``SHELL`` wrapper that logged the CPU time of its
+children, so every model build, test, proof and mutant has a figure of its
+own. Model builds started from an empty compiler cache, as in
+``.ci/run`` on a clean checkout, unless the table says otherwise. On two
+free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
+time is about half the CPU time, because both job slots stay busy until
+the end, where the mutants and the top-level tests are many short jobs.
 
-.. list-table:: Before the rework, one target at a time
+.. list-table:: CPU time of ``make ci`` by stage
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 14 46
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make lint-large``
-     - 512 s
-     - 135 s
-     -
-   * - ``make lint-small``
-     - 77 s
-     - 24 s
-     -
-   * - ``make elab-small``
-     - 410 s
-     - 108 s
-     - run alone on one core
-   * - ``make elab-large``
-     - more than 49 min
-     - more than 10 min
-     - stopped in the check of the hierarchy
-   * - ``make test-icache``
-     - 51 s
-     - 41 s
-     -
-   * - ``make test-ebp``
-     - 121 s
-     - 52 s
-     -
-   * - ``make test-dma``
-     - 554 s
-     - 191 s
-     - simulation 0.3 s per seed
-   * - ``make test-core``
-     - 203 s
-     - 80 s
-     - simulation under 0.1 s per program
-   * - ``make test-csr``
-     - 60 s
-     - 25 s
-     -
-   * - ``make test-debug``
-     - 70 min
-     - 260 s
-     - 523 s of system time
+   * - Part
+     - CPU
+     - Source
+   * - elab (``elab-small``, ``elab-large``)
+     - 311 s
+     - measured (152 s and 159 s)
+   * - lint (both builds)
+     - 159 s
+     - earlier measurement (``lint-large`` 135 s, ``lint-small`` 24 s)
+   * - formal (9 proofs)
+     - 357 s
+     - measured, ``make -j2 formal``
+   * - test, unit bench builds other than the vector unit
+     - 1,407 s
+     - measured, from 14 s (``test-csr``) to 161 s (each of the two debug
+       benches)
+   * - test, vector unit bench builds
+     - 1,376 s
+     - measured (small 517 s, large 859 s)
+   * - test, top-level harness builds
+     - 2,834 s
+     - measured (small about 580 s, large 2,254 s, of which 280 s is
+       the Verilator run)
+   * - test, top-level tests
+     - about 690 s
+     - measured on the small build (190 s for 65 tests), estimated on the
+       large one (about 500 s for 70, since its first 23 tests took 79 s,
+       2.6 times their small-build figures)
+   * - test, reference model, programs and the unit test runs
+     - about 600 s
+     - estimated, the runs of the unit benches, ``test-refmodel`` and
+       ``test-nlu-accuracy`` were not measured in this run
+   * - mutants (58 rows)
+     - about 3,300 s
+     - estimated from the 16 new rows (20 to 87 s for the memory-tile
+       rows and 58 s for a top-level row, with a filled cache) and the
+       earlier figure of about 45 s for a core mutant
+   * - total
+     - about 11,000 s
+     - about 92 min on two free cores at these rates
 
-The other test targets and the mutants were not timed before the rework.
-Nearly all of the time above is the C++ compile of the models, and the
-simulations take seconds. Compiling the unit models at ``-O0`` was tried on
-``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
-1.3 s. At ``-O1`` instead of Verilator's default ``-Os`` the DMA testbench
-compiled in 96 s of CPU instead of 200 s and ran as fast (0.22 s against
-0.21 s per seed), so every model compiles at ``-O1``. The top-level harness
-and the vector and shared-memory testbenches already passed ``-O1`` in
-their own flags, and the NLU testbench keeps ``-O2`` because its test runs
-every 16-bit input.
+CPU time itself grows on a loaded machine, where processes share caches
+and cores. The small harness took 370 s in an earlier and quieter
+measurement against about 580 s here. At that ratio the total is about
+7,000 s, or about 58 minutes on two free cores. Either way the run misses
+the aim of 30 minutes and is close to or above the limit of 60 minutes.
 
-.. list-table:: After the rework, targets timed so far
-   :header-rows: 1
-   :widths: 40 20 20 20
+The largest single item is the vector unit testbench. Verilator inlines
+its test sequences into one coroutine of 107,000 lines
+(``Vtb_vector_tb_vector__1.cpp``, 7.8 MB), which takes 396 s (small) and
+692 s (large) to compile at ``-O1``. Compiled at ``-O0`` the large one
+took 71 s, and a seed of the small build then ran in 2.4 s instead of
+1.3 s. The two compiles are also the longest single jobs of the run. The
+next largest are the large build's Verilator run (280 s in one job) and
+the compiles of the two harnesses.
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make test-top-small JOBS=1``
-     - 82 min
-     - 415 s
-     - 566 s of system time, 15 tests
-   * - ``make test-icache test-router test-nlu JOBS=2``
-     - 199 s
-     - 193 s
-     -
-   * - ``make ci CI_STAGES=mutants MUTANT_UNITS=ebp JOBS=2``
-     - 115 s
-     - 112 s
-     - three mutants, empty cache
+Every model compiles at ``-O1`` instead of Verilator's default ``-Os``.
+At ``-O1`` the DMA testbench compiled in 96 s instead of 200 s and ran as
+fast, while ``-O0`` made each seed of ``test-csr`` take 8.5 s instead of
+1.3 s, so ``-O0`` suits only code that runs little, such as the vector
+testbench's sequences.
 
-Checking only the flat design took ``make elab-small`` from 108 s to 65 s
-of CPU, but the check of each module finds undriven nets behind outputs that
-the flat design drops, so both checks stay on the small build.
+The following changes were made for the run time. No check was dropped.
 
-The whole ``make ci`` was first run on a clean checkout as ``.ci/run`` runs
-it, restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) while
-another Yosys job ran beside it. It took 23 min 26 s, and the large build's
-elaboration, one Yosys job of 23 min 24 s, set the time.
+* The formal proofs run as make jobs of their own and fill the job slots
+  while the long compiles run.
+* A mutant starts only after its test has run on the unchanged RTL, so its
+  copy finds the unit model in the compiler cache. Before, a mutant could
+  start while its unit's model was still compiling and compile it once
+  more. Two of the load-store mutants did so in the measurement run and
+  spent 1,261 s and 1,063 s instead of a few tens of seconds.
+* The rows of the cluster and host-register units run one top-level test
+  of the small build, which took 58 s of CPU for ``M61`` with a filled
+  cache, instead of both harnesses and every top-level test.
+* The mutant copies receive the programs, the reference model and the
+  random programs, which do not depend on the RTL.
 
-With the merged elaboration, the ``-O1`` compiles and the tests started
-first, ``make ci JOBS=2`` was run on a clean checkout restricted to two cores
-(``taskset -c 0,1``) while a six-core CI run and a synthesis job used the
-other cores. It took 67 min 17 s, so the limit of 30 minutes is missed. That
-run was made on the commit before the load-store unit's abort fix, where
-``random_errors_1`` on the large build ran to its watchdog of 2,500,000
-cycles and ``random_errors_2`` stopped on an assertion. The test stage
-counts most of the time. The top-level suite now holds 70 tests on the
-large build and 65 on the small one. Of the parts timed one by one, the
-small build's harness compiled in 370 s of CPU, a core mutant took about
-45 s of CPU (38 mutants run in CI), and the large build's tests of the
-earlier suite took from under 1 s to 34 s of CPU each.
+Three cuts lie outside the CI and mutant files and were left to the
+owners of those files:
 
-On the commit with the abort fix, ``.ci/run`` on six cores
-(``taskset -c 2-7``) took 26 min 19 s, and its only failures were the
-listed known issues.
+* Compiling the vector testbench's sequence file at ``-O0`` would save
+  about 950 s. The file cannot use the models' precompiled header at
+  another optimisation level, so its rule needs its own flags.
+* Six tests make up 58% of the small build's 190 s of top-level tests:
+  ``vector_ops``, ``random_errors_1``, ``random_1``, ``vector_memory``,
+  ``random_2`` and ``qchannel_barrier_dma``. Of the tests that mostly
+  wait, ``serial_store`` spends most of its 86,000 cycles on write
+  responses that the DRAM model delays by 200 to 250 cycles on purpose,
+  and ``qchannel_barrier_dma`` repeats its run 83 times. The large build
+  runs them two to six times slower.
+* A mutant's test builds every configuration its target covers, two for
+  the vector unit, the shared memory and the debug module. Running a
+  mutant on one configuration would halve those rows, but it would no
+  longer run the whole test the row names.
 
 Debug and counter tests
 -----------------------
@@ -1219,8 +1293,9 @@ the router, the shared-memory crossbar and the event unit's barriers. Each
 proof wraps one unit in a small top in ``dv/formal`` whose assumptions stand
 for the unit's neighbours, and SymbiYosys proves the assertions of that top.
 Every property is an ``assert property`` of one expression, so that Yosys
-reads it. The simulation binds (``*_sva.sv``) state the credit, framing and
-gating rules again as concurrent SVA.
+reads it, and each one is stated again as a concurrent SVA that runs in
+Verilator (see Simulation counterparts below). Every proof runs in
+``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1229,7 +1304,7 @@ gating rules again as concurrent SVA.
    * - Make target
      - What is proven
      - Method
-     - Run time
+     - CPU time
    * - ``formal-fm_power_qchannel``
      - Q-channel handshake of a four-core cluster against an AMBA-compliant
        controller: QACCEPTn and QDENY change only in answer to QREQn and
@@ -1242,15 +1317,16 @@ gating rules again as concurrent SVA.
        rule, a unit's enable is low out of reset only while the unit is idle
        with no request at its input, every enable is on through a reset
        until the clocks stop, and every enable is off while they are
-       stopped.
-     - PDR, unbounded
-     - 2 s
+       stopped. All of it at the drain limit of 4096 cycles.
+     - k-induction, depth 4
+     - 3 s
    * - ``formal-fm_power_qchannel_cover``
      - The same top reaches an accept, a release, a deny at once, a deny
        during the drain, a deny at the drain limit, one core gated and every
-       other unit gated, so the assumptions leave each outcome open.
+       other unit gated, so the assumptions leave each outcome open. The
+       drain limit is cut to 6 cycles here (see Limits).
      - cover, 24 cycles
-     - 6 s
+     - 5 s
    * - ``formal-fm_router_credit``
      - Credits of every input and output VC of the router at (1,1) of a
        3x3 mesh, with four-flit buffers as in the product, are conserved
@@ -1258,18 +1334,18 @@ gating rules again as concurrent SVA.
        closed router gate never meets a flit, a grant or a traversal and
        holds every control register.
      - k-induction, depth 2
-     - 19 s
+     - 22 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 71 s
+     - 90 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 59 s
+     - 70 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -1281,21 +1357,67 @@ gating rules again as concurrent SVA.
      - Every read and AMO response to one symbolic word matches a model of
        that word.
      - k-induction, depth 8
-     - 78 s
+     - 141 s
    * - ``formal-fm_ebp_barrier``
      - A barrier releases exactly when its last participant arrives, sets
        the barrier event of every participant and no other, and wakes a
        waiting core within two cycles.
      - PDR, unbounded
-     - 12 s
+     - 22 s
    * - ``formal-fm_clock_gate_model``
      - The clock-gate model below loads flops behind two gates in series
        exactly when plain clock enables would.
      - PDR, unbounded
      - 1 s
 
-The run times are wall times of one ``make formal`` (251 s in all) on a
-machine with 8 cores that other work loaded to about 17 at the same time.
+The CPU times are user and system time from one run of
+``taskset -c 4,5 make -j2 formal``, which took 357 CPU seconds in all and
+7 min 28 s of wall time while other work loaded the 8-core machine to
+about 25. On two free cores it needs about 3 minutes, because the
+shared-memory data proof (141 s) and the router packet proof (90 s) run
+side by side.
+
+Simulation counterparts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proven property is also a concurrent SVA, either in the RTL's own
+checks at the end of the module or in a bind file of ``dv/formal``. The
+table lists where each one runs in simulation. The binds are not part of
+the top-level harness, whose build they would lengthen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Proof
+     - Concurrent SVA
+     - Simulated in
+   * - ``fm_power_qchannel``
+     - The checks of ``fm_power.sv``, and ``fm_power_sva.sv`` for the
+       answer bound, the deny at once, the deny on a cause before the
+       drain and the release two cycles after QREQn
+     - ``make test-power`` (both), and the checks of ``fm_power.sv`` also
+       in ``make test-ebp`` and every top-level test
+   * - ``fm_router_credit``, ``fm_router_packet``
+     - ``fm_router_sva.sv``
+     - ``make test-router`` (one router and the mesh bench) and
+       ``make test-memtile``
+   * - ``fm_tcdm_order``, ``fm_tcdm_data``
+     - ``fm_tcdm_sva.sv``
+     - ``make test-tcdm``
+   * - ``fm_ebp_barrier``
+     - ``fm_ebp_sva.sv``
+     - ``make test-ebp``
+   * - ``fm_clock_gate_model``
+     - none, because it checks the proofs' clock-gate model rather than
+       the design
+     -
+
+Some assertions of the formal tops are lemmas that only help the
+induction: the router's order invariant and sequence stamps, the
+shared-memory data proof's records of the watched word, and the power
+proof's count lemmas below. They refer to the proof's own traffic or
+history registers and have no simulation counterpart.
 
 Clock gates in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1337,25 +1459,177 @@ reachable state of the same top with the test enable free.
 Limits
 ~~~~~~
 
-The power controller is proven with a drain limit of 6 cycles instead of
-4096. The rules do not depend on the limit's value, and PDR needs about one
-frame per count (a run with 4096 was stopped at frame 544 after a minute).
+The power controller is proven at its real drain limit of 4096 cycles.
+PDR needs about one frame per count there (a run was stopped at frame 544
+after a minute), so the proof uses k-induction instead, with lemmas that
+tie the controller's state to the proof's history registers: the count is
+zero outside the drain, reset and exit states and stays below that state's
+limit, the cycles a request has waited equal the drain count plus one
+during the drain, the reset has run at least as long as the count in the
+reset state, and a drain or deny cause seen since the request matches the
+state. Every lemma is itself proven. With them the whole set is inductive
+at depth 4, and an off-by-one in the drain limit makes the induction fail.
+Only the cover run uses a drain limit of 6 cycles, so that a deny at the
+limit falls within its 24 cycles. A cover only shows that an outcome can
+be reached, and the limit's comparison is the same for both values.
+
 The shared memory is proven with three ports and two banks of sixteen
-words. The router's order invariant has no simulation counterpart, because
-it relies on the sequence stamps of the proof's own traffic.
+words.
 
 Running
 ~~~~~~~
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` one after another
-and prints ``NAME: PASS in N s`` or a failure line for each, then ``formal:
-N passed, M failed``. ``make formal-NAME`` runs one proof, and the logs are
-kept in ``build/formal``. A proof passes only when SymbiYosys reports PASS.
-A counterexample, an induction that does not close, a time-out
-(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it.
+``make formal`` runs every ``.sby`` file in ``dv/formal`` as a make job
+of its own, the longest first, and prints ``NAME: PASS in N s, M CPU s``
+or a failure line for each, then ``formal: N passed, M failed``.
+``make formal-NAME`` runs one proof, and the logs are kept in
+``build/formal``. A proof passes only when the last line of SymbiYosys is
+``DONE (PASS``. A counterexample, an induction that does not close (SBY
+reports UNKNOWN), a cover statement that is not reached, a time-out
+(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it, and so
+does a proof that leaves no verdict. ``make ci`` runs ``make formal`` as
+one of its stages.
 
-``make formal`` is not part of ``make ci`` because of its run time, about 5
-minutes of one core on a loaded machine, most of it in the router packet
-proof and the shared-memory data proof. It should be run after any change
-to the power controller, the router, the shared memory, the event unit, the
-clock gate or the files in ``dv/formal``.
+Mutants
+-------
+
+A mutant is a one-line fault planted on purpose in a copy of the tree to
+check that a test notices it. These are deliberate test bugs. The RTL
+itself never carries one, and no switch in the product turns one on.
+
+``dv/scripts/mutants.py draw`` picks the lines. For each unit it lists the
+lines of logic in the unit's files that one of the fault operators applies
+to (comparisons, logic and arithmetic operators, bit constants and
+negations), outside the assertion blocks. It sorts them into control lines
+(conditions, states, handshakes, counters and credits, recognised by their
+names) and data lines, and picks the requested number of each with
+``shuf`` from a fixed random source. The operators are then tried in a
+shuffled order on the line, and the first one that changes it makes the
+fault. The script appends the new rows to ``dv/mutants/mutants.tsv``
+with the old text, the new text and the test that must catch it, so the
+table is never edited by hand. The rules for the table are:
+
+* The table is committed before any of its new rows is run.
+* A row leaves the table only when its mutant does not build or its line
+  is gone from the RTL.
+* Later draws only add rows.
+* At most two surviving mutants may be waived, each with its reason in
+  ``dv/mutants/waivers.tsv``.
+
+.. list-table:: Units and their tests
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - RTL files
+     - Test
+   * - ``core``
+     - ``rtl/core``
+     - ``make test-core``
+   * - ``counters``
+     - the counter lines of ``fm_core_csr.sv``
+     - ``make test-counters``
+   * - ``icache``
+     - ``rtl/icache``
+     - ``make test-icache``
+   * - ``vector``
+     - ``rtl/vector/fm_v*``
+     - ``make test-vector``
+   * - ``vlsu``
+     - ``rtl/vector/fm_vlsu*``
+     - ``make test-vector``
+   * - ``nlu``
+     - ``rtl/vector/fm_nlu*``
+     - ``make test-nlu``
+   * - ``tcdm``
+     - ``rtl/cluster/fm_tcdm*``
+     - ``make test-tcdm``
+   * - ``dma``
+     - ``rtl/cluster/fm_dma*``
+     - ``make test-dma``
+   * - ``ebp``
+     - ``rtl/cluster/fm_ebp*``
+     - ``make test-ebp``
+   * - ``power``
+     - ``fm_power.sv``, ``fm_clock_gate.sv``
+     - ``make test-power``
+   * - ``router``
+     - ``rtl/mesh/fm_router*``
+     - ``make test-router``
+   * - ``link``
+     - ``rtl/mesh/fm_link*``
+     - ``make test-memtile``
+   * - ``ni``
+     - ``rtl/cluster/fm_ni*``
+     - ``make test-memtile``
+   * - ``memtile``
+     - ``rtl/memtile``
+     - ``make test-memtile``
+   * - ``l2``
+     - ``fm_l2.sv``, ``fm_packet_mux.sv``
+     - ``make test-memtile``
+   * - ``axi``
+     - ``fm_axi_bridge.sv``
+     - ``make test-memtile``
+   * - ``common``
+     - ``fm_fifo.sv``, ``fm_rr_arbiter.sv``
+     - ``make test-memtile``
+   * - ``cluster``
+     - ``fm_cluster_periph.sv``, ``fm_cluster_demux.sv``
+     - top-level ``traffic`` on the small build
+   * - ``apb``
+     - ``fm_apb_regs.sv``
+     - top-level ``apb_registers`` on the small build
+   * - ``debug``
+     - ``rtl/top/fm_debug*``
+     - ``make test-debug``
+
+Units overlap where a unit was added to reach files that no earlier draw
+had hit (``vector`` and ``vlsu``, ``memtile`` and ``l2`` or ``axi``), and a
+line is never drawn twice. ``fm_cluster.sv``, ``fm_top.sv``, the packages
+and the RAM models have no unit, because they hold wiring, types and
+behavioural models of macros.
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` as a make
+job of its own. A job starts once the row's test has run on the unchanged
+RTL, so that its copy finds every file the fault does not change in the
+compiler cache. It copies the tree without ``build`` and ``.git``,
+applies the row (following the old text if edits above it moved the line)
+and lints the copy with Verilator. It then copies the programs and the
+reference model, which do not depend on the RTL, and runs only the row's
+test in the copy with a recursive make. A test written
+``test-top-small:traffic`` runs the one top-level test ``traffic`` of
+that build. Each job prints one verdict, and ``make mutants`` ends with
+``mutants: N passed, M failed``. Only these verdicts pass:
+
+* killed: the test ran and counted more failures than the known issues
+  it lists;
+* survived and waived.
+
+A mutant that survives without a waiver, does not build, whose line is
+gone, whose test ends without its closing line or that runs past 2400 s
+of wall time (the test's own watchdog is a kill, the wall clock is not)
+fails the run. A survivor gets a new test, or ``eqy`` or ``mcy`` proves it
+equivalent, before it can pass.
+
+The one waiver is ``M18``, which sets the default of write-back's
+register-file enable. Every write-back path sets the enable itself, traps
+and halts clear it, and the remaining case is an interrupt bubble whose
+control word is zero, so the write goes to ``x0`` and no architectural
+state changes.
+
+The 16 rows drawn for the load-store unit, the network interface, the
+links, the L2, the AXI bridge, the common blocks, the cluster peripherals
+and the host registers (``M46`` to ``M61``) were run with
+``make mutants MUTANT_UNITS="cluster apb vlsu ni link l2 axi common"``.
+Fifteen are killed. ``M61`` survived at first, because ``apb_registers``
+made no DMI access, and it is killed since that test reads ``data0`` back
+through two DMI accesses in a row. ``M47`` survives. It sets the reset
+value of the load-store generator's copy of the privilege mode
+(``priv_user_r``) to user mode. The copy follows ``i_priv_user`` from the
+first clock edge after reset, and an access reaches the PMP check only
+several enabled edges after it enters the unit, so the mutant looks
+equivalent. No proof exists yet. ``eqy`` matches the register in both
+netlists and cuts it, so it cannot see a reset value, and a sequential
+proof from reset has not been written. ``make mutants`` therefore fails
+on ``M47``. The 42 earlier rows were not run again after these changes.

@@ -1,17 +1,102 @@
 // Top-level kernels: softmax and GEMM
 #include "fm_test_util.h"
 
+#include "verilated.h"
+
 #include <algorithm>
+#include <array>
 #include <cmath>
+#include <cstdint>
+#include <cstdio>
 
 namespace fmh {
 
 namespace {
 
+// Cycle profile
+
+// What fm_dv_core_monitor and fm_dv_vector_monitor report, added up per hart
+// over windows that the hart's reads of mcycle delimit. Window w runs from
+// the w-th read to the next one.
+constexpr unsigned kClasses = 8;
+constexpr unsigned kWindows = 16;
+constexpr unsigned kPipes = 4;
+
+struct ProfileCounts {
+  std::array<uint64_t, kClasses> core{};
+  std::array<std::array<uint64_t, kClasses>, kPipes> pipe{};
+  std::array<uint64_t, kClasses> sequencer{};
+  uint64_t conflict_lanes = 0;
+  uint64_t vector_cycles = 0;
+  uint64_t core_cycles = 0;
+  uint64_t start = 0;
+  uint64_t end = 0;
+};
+
+struct Profile {
+  const uint64_t *cycle = nullptr;
+  bool armed = false;
+  std::vector<unsigned> window;
+  std::vector<std::array<ProfileCounts, kWindows>> harts;
+
+  // +profile_trace=HART,WINDOW prints every cycle of that window
+  unsigned trace_hart = ~0u;
+  unsigned trace_window = 0;
+
+  void arm(const uint64_t *clock) {
+    cycle = clock;
+    armed = true;
+    window.assign(kBuild.clusters * kBuild.cores, 0);
+    harts.assign(kBuild.clusters * kBuild.cores, {});
+    const std::string match = Verilated::threadContextp()->commandArgsPlusMatch("profile_trace=");
+    if (!match.empty()) std::sscanf(match.c_str(), "+profile_trace=%u,%u", &trace_hart, &trace_window);
+  }
+
+  bool tracing(unsigned hart) const { return hart == trace_hart && window[hart] == trace_window; }
+
+  ProfileCounts &counts(unsigned hart) { return harts[hart][window[hart]]; }
+};
+
+Profile &profile() {
+  static Profile record;
+  return record;
+}
+
+const char *const kCoreClasses[kClasses] = {"issue",  "fetch",  "operand", "queue-full", "vector-result",
+                                            "memory", "wb-wait", "other"};
+const char *const kPipeClasses[kClasses] = {"busy", "raw", "waw", "war", "bank-rule", "tcdm", "hold", "empty"};
+const char *const kSequencerClasses[kClasses] = {"dispatch", "full-alu", "full-mul", "full-nlu",
+                                                 "full-lsu", "sb-full",  "store-wait", "empty"};
+const char *const kPipeNames[kPipes] = {"alu", "mul", "nlu", "lsu"};
+
+// Prints window w of one hart, divided into parts of equal length (the blocks of a kernel)
+void print_profile(const std::string &title, unsigned hart, unsigned w, unsigned parts) {
+  const ProfileCounts &counts = profile().harts[hart][w];
+  const uint64_t length = counts.end - counts.start;
+  const double share = 1.0 / parts;
+  std::printf("profile %s: hart %u, %llu cycles, %u part%s, cycles per part\n", title.c_str(), hart,
+              static_cast<unsigned long long>(length), parts, parts == 1 ? "" : "s");
+  std::string line = "profile   core";
+  for (unsigned c = 0; c < kClasses; ++c) line += format(" %s=%.1f", kCoreClasses[c], counts.core[c] * share);
+  line += format(" gated=%.1f", (length - std::min(length, counts.core_cycles)) * share);
+  std::printf("%s\n", line.c_str());
+  line = "profile   sequencer";
+  for (unsigned c = 0; c < kClasses; ++c) {
+    line += format(" %s=%.1f", kSequencerClasses[c], counts.sequencer[c] * share);
+  }
+  line += format(" gated=%.1f", (length - std::min(length, counts.vector_cycles)) * share);
+  std::printf("%s\n", line.c_str());
+  for (unsigned p = 0; p < kPipes; ++p) {
+    line = format("profile   %s", kPipeNames[p]);
+    for (unsigned c = 0; c < kClasses; ++c) line += format(" %s=%.1f", kPipeClasses[c], counts.pipe[p][c] * share);
+    std::printf("%s\n", line.c_str());
+  }
+  std::printf("profile   tcdm waiting lane-cycles=%.1f\n", counts.conflict_lanes * share);
+}
+
 constexpr double kSoftmaxBound = 1.0 / 128;
 constexpr unsigned kSoftmaxTarget = 256;
 constexpr unsigned kRow = 256;
-constexpr unsigned kSoftmaxRows = 2;
 
 // Softmax
 
@@ -58,18 +143,23 @@ double softmax_error(const std::vector<int16_t> &row, const uint16_t *output, un
   return worst;
 }
 
+// Core 0 runs one pair of rows alone, then every core runs a pair of its own
+// at the same time. The first row of a pair is cold, the second warm.
 std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool target) {
-  start(sim, 600000);
+  start(sim, 900000);
+  profile().arm(&sim.env.cycle);
   ProgramRun run(sim, program_path(options, "top/softmax"));
+  const unsigned pairs = 1 + kBuild.cores;
+  const unsigned row_count = 2 * pairs;
   std::vector<std::vector<int16_t>> rows;
-  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+  for (unsigned r = 0; r < row_count; ++r) {
     rows.push_back(make_row(kind, sim.env.random));
     run.preload(run.program.symbol("softmax_input") + r * kRow * 2, rows.back().data(), kRow * 2);
   }
   sim.irq.allowed = 1;
-  run.boot(1, 1);
+  run.boot(cluster_harts(0), 1);
 
-  run.finish_passed(500000);
+  run.finish_passed(800000);
   run.compare("softmax_output", "softmax_output_end");
 
   // The line comes up with HOST_IRQ and goes down once the host clears it
@@ -82,7 +172,7 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
 
   // float64 reference
   double worst = 0.0;
-  for (unsigned r = 0; r < kSoftmaxRows; ++r) {
+  for (unsigned r = 0; r < row_count; ++r) {
     std::vector<uint16_t> output(kRow);
     sim.dram.read(run.program.symbol("softmax_output") + r * kRow * 2, output.data(), kRow * 2);
     unsigned index = 0;
@@ -95,16 +185,44 @@ std::string test_softmax(Sim &sim, const Options &options, RowKind kind, bool ta
     worst = std::max(worst, error);
   }
 
-  // The figure is the warm row, the cold one is reported beside it
-  uint32_t cycles[2 * kSoftmaxRows];
-  sim.dram.read(run.program.symbol("softmax_cycles"), cycles, sizeof(cycles));
-  const uint32_t cold = cycles[1] - cycles[0];
-  const uint32_t warm = cycles[3] - cycles[2];
-  if (target && warm > kSoftmaxTarget) {
-    throw TestFailure(format("the warm row took %u cycles from first load to last store, target %u (cold row %u)",
-                             warm, kSoftmaxTarget, cold));
+  // Start and end of each row, pair by pair. The figures are the warm rows,
+  // the cold ones are reported beside them.
+  std::vector<uint32_t> cycles(2 * row_count);
+  sim.dram.read(run.program.symbol("softmax_cycles"), cycles.data(), cycles.size() * 4);
+  auto row_cycles = [&](unsigned pair, unsigned row) {
+    return cycles[4 * pair + 2 * row + 1] - cycles[4 * pair + 2 * row];
+  };
+  const uint32_t cold = row_cycles(0, 0);
+  const uint32_t warm = row_cycles(0, 1);
+  std::string together = "together=";
+  std::string together_cold = "cold";
+  uint32_t worst_together = 0;
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    together += format("%s%u", core ? "," : "", row_cycles(1 + core, 1));
+    together_cold += format("%s%u", core ? "," : "=", row_cycles(1 + core, 0));
+    worst_together = std::max(worst_together, row_cycles(1 + core, 1));
   }
-  return format("cycles=%u cold=%u worst=%.2e compare=%s timed=%llu", warm, cold, worst, run.mode().c_str(),
+
+  // Window w of a hart begins at its w-th read of mcycle. Core 0 reads it four
+  // times for its own pair first.
+  print_profile("softmax warm row, core 0 alone", 0, 3, 1);
+  uint64_t first_start = UINT64_MAX;
+  uint64_t last_start = 0;
+  for (unsigned core = 0; core < kBuild.cores; ++core) {
+    const unsigned window = core ? 3 : 7;
+    print_profile(format("softmax warm row, every core at once, core %u", core), core, window, 1);
+    first_start = std::min(first_start, profile().harts[core][window].start);
+    last_start = std::max(last_start, profile().harts[core][window].start);
+  }
+
+  const std::string figures = format("cycles=%u cold=%u %s (%s, starts within %llu cycles)", warm, cold,
+                                     together.c_str(), together_cold.c_str(),
+                                     static_cast<unsigned long long>(last_start - first_start));
+  if (target && std::max(warm, worst_together) > kSoftmaxTarget) {
+    throw TestFailure(format("a warm row took more than %u cycles from first load to last store: %s",
+                             kSoftmaxTarget, figures.c_str()));
+  }
+  return format("%s worst=%.2e compare=%s timed=%llu", figures.c_str(), worst, run.mode().c_str(),
                 static_cast<unsigned long long>(sim.reference.timed_values()));
 }
 
@@ -122,6 +240,7 @@ int8_t requantize(int32_t accumulator, int32_t scale, uint32_t shift) {
 
 std::string test_gemm(Sim &sim, const Options &options, bool target) {
   start(sim, 1500000);
+  profile().arm(&sim.env.cycle);
   ProgramRun run(sim, program_path(options, "top/gemm"));
 
   // A row-major, B packed four k to a word so that a row of words is unit stride
@@ -150,9 +269,19 @@ std::string test_gemm(Sim &sim, const Options &options, bool target) {
   const double macs = static_cast<double>(kDim) * kDim * kDim / kBuild.cores;
   const double peak = 4.0 * kBuild.lanes;
   uint32_t compute = 0;
+  unsigned slowest = 0;
   for (unsigned core = 0; core < kBuild.cores; ++core) {
-    compute = std::max(compute, cycles[4 * core + 2] - cycles[4 * core + 1]);
+    if (cycles[4 * core + 2] - cycles[4 * core + 1] > compute) {
+      compute = cycles[4 * core + 2] - cycles[4 * core + 1];
+      slowest = core;
+    }
   }
+
+  // Blocks of four rows by one LMUL 4 group of 32-bit columns. Core 0 reads
+  // mcycle twice more before its compute loop, in the warm-up pass.
+  const unsigned blocks = (kDim / kBuild.cores / 4) * (kDim / (8 * kBuild.lanes));
+  print_profile("gemm compute loop of the slowest core", slowest, slowest ? 2 : 4, blocks);
+  print_profile("gemm warm-up pass of core 0", 0, 2, 1);
   const uint32_t kernel = cycles[3] - cycles[0];
   const double compute_rate = macs / compute;
   const double kernel_rate = macs / kernel;
@@ -202,3 +331,41 @@ const RegisterTests registered({
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" {
+
+void fm_dv_core_cycle(unsigned hart, unsigned state, unsigned char mark) {
+  fmh::Profile &record = fmh::profile();
+  if (!record.armed || hart >= record.window.size()) return;
+  fmh::ProfileCounts &counts = record.counts(hart);
+  if (record.tracing(hart)) {
+    std::printf("trace %llu core %s\n", static_cast<unsigned long long>(*record.cycle),
+                fmh::kCoreClasses[state % fmh::kClasses]);
+  }
+  ++counts.core[state % fmh::kClasses];
+  ++counts.core_cycles;
+  if (mark && record.window[hart] + 1 < fmh::kWindows) {
+    counts.end = *record.cycle;
+    ++record.window[hart];
+    record.counts(hart).start = *record.cycle;
+  }
+}
+
+void fm_dv_vector_cycle(unsigned hart, unsigned pipes, unsigned sequencer, unsigned conflicts) {
+  fmh::Profile &record = fmh::profile();
+  if (!record.armed || hart >= record.window.size()) return;
+  fmh::ProfileCounts &counts = record.counts(hart);
+  if (record.tracing(hart)) {
+    std::string line = fmh::format("trace %llu sequencer %s", static_cast<unsigned long long>(*record.cycle),
+                                   fmh::kSequencerClasses[sequencer % fmh::kClasses]);
+    for (unsigned p = 0; p < fmh::kPipes; ++p) {
+      line += fmh::format(" %s %s", fmh::kPipeNames[p], fmh::kPipeClasses[(pipes >> (3 * p)) % fmh::kClasses]);
+    }
+    std::printf("%s\n", line.c_str());
+  }
+  for (unsigned p = 0; p < fmh::kPipes; ++p) ++counts.pipe[p][(pipes >> (3 * p)) % fmh::kClasses];
+  ++counts.sequencer[sequencer % fmh::kClasses];
+  counts.conflict_lanes += conflicts;
+  ++counts.vector_cycles;
+}
+}
