@@ -99,6 +99,21 @@ AMOs and SC are left out of the store stream, since they are performed in
 the memory. Vector register contents are compared through the stores and
 scalar results that depend on them.
 
+Shared memory keeps its power-up contents, which the specification leaves
+undefined, so the reference cannot know what a byte holds before some master
+writes it. The reference therefore keeps one written bit per shared-memory
+byte. Stores, AMOs and SC of every core, vector stores of every lane, DMA
+writes (local or over the mesh) and the loader set it, and so do system bus
+writes, which the harness follows through the ``sbcs``, ``sbaddress0`` and
+``sbdata0`` writes that it makes on the APB. A scalar or vector load, an
+AMO or LR, or a DMA read that touches a byte whose bit is clear fails the
+test at once with the address, the hart (for the DMA, the hart that pushed
+the descriptor), its pc and the cycle of the commit. This is a fault of the
+test program, not of the design, and it is named before any mismatch it
+would cause. Without the trace the reference runs ahead of the RTL at boot,
+and such a read is reported with the cycle of the boot instead. The bits are
+never cleared, because no reset clears the SRAMs. L2 is not tracked.
+
 Some values are left to timing by the specification, so the reference
 cannot know them. With each commit we hand the RTL's destination value to
 the reference hart, and it uses that value only for the reads below.
@@ -484,6 +499,28 @@ prints one result line, for example
        write and read as soon as its harts read as available, and the
        rerun must give the full output, compared in end state.
      - DR-7
+   * - ``reset_skew``
+     - both
+     - Accesses in every cycle from the first one after a reset to 4 cycles
+       past the release of the cluster's unit resets (2 cycles after the
+       block reset and ``ndmreset``, 4 after QREQn rises, as in Interface
+       specification, Reset timing), one reset per access and cycle: a
+       ``BOOT_ADDR`` and ``ID``
+       read, a ``DOORBELL`` write to the last cluster, a debug access, a
+       system bus read of a shared-memory word written before the reset, and
+       a Q-channel request on the last cluster. This is done after the block
+       reset (the debug access is the ``dmactive`` write that must come
+       first), after ``ndmreset`` ends (every hart parked in WFI, the debug
+       access a ``dpc`` read of a hart with a halt request), and after QREQn
+       of the last cluster rises while every other core loads from that
+       cluster's shared memory (``mesh_stop``). Register accesses must
+       complete with the right value, the bus read must return the word or
+       ``sberror`` 2, the command must succeed with ``dpc`` at
+       ``BOOT_ADDR`` or give ``cmderr`` 4, the hart must then halt there,
+       and a Q-channel request must be answered, after which the cluster
+       runs again. QACCEPTn must rise exactly 2 cycles after QREQn, and no
+       remote load may hang or return a wrong value.
+     - DR-7, DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM
@@ -540,6 +577,19 @@ prints one result line, for example
        longer than the lockstep match window, and its stores must still
        match the reference. On the large build elements i and i + 128
        write one byte, and the later element must remain.
+     -
+   * - ``load_use``
+     - both
+     - Core 0 alone times loops of eight instructions per pass with
+       ``mcycle``: ALU instructions, a chain of loads in which each base is
+       the previous load's destination, the same chain with each load
+       overwriting its own base, and eight independent loads. Each loop
+       runs warm for 64 and for 32 passes, and the difference gives the
+       cycles of one pass. The chains must take 5 and 6 cycles per load,
+       and the independent loads exactly as long as the ALU instructions,
+       as in Interface specification, Scalar core (local load and store
+       timing). The loop counter, branch and branch bubbles fit in a
+       chain's stall cycles, so they do not add to it.
      -
 
 The mesh programs synchronize their clusters through the host, because
@@ -1415,12 +1465,33 @@ so a count is neither lost nor doubled across the gated stretch.
        nonexistent hart, a command ignored while ``cmderr`` is set, and a
        command without transfer.
    * - ``debug_busy``
-     - A command followed back to back by a second command, a ``data0``
-       read and a ``data0`` write, on every hart. At least one must find
-       the command busy and set ``cmderr`` 1. A monitor bound to the debug
-       module's ports stamps every DMI request, register request and
-       answer, and the test reports how many cycles after the command's
-       DMI request the core answered and the next DMI request arrived.
+     - The completion bound of abstract commands and every debug error that
+       the ports can reach. On every hart, reads of GPRs and CSRs and writes
+       are each followed back to back (a setup cycle right after the
+       command's last access cycle) by an ``abstractcs`` read, a ``data0``
+       read, a second command, a ``data0`` write or a ``cmderr`` clear, and
+       each must find the command finished with its result in place. A
+       monitor bound to the debug module's ports stamps every DMI request
+       and the core's register request and answer. The command's DMI request
+       must come in the first access cycle of its APB write and the answer
+       at most 2 cycles after it, and commands that the debug module refuses
+       must not reach the core. Then ``cmderr`` 2 for a 64-bit access,
+       ``aarpostincrement``, ``postexec``, a quick access and a memory
+       access, no command while ``cmderr`` is set, 3 for a missing CSR (with
+       ``data0`` unchanged) and a write of ``mhartid``, and 4 for a command
+       right behind a resume request, a running hart, a nonexistent hart, a
+       hart held by ``ndmreset`` and a hart of a cluster stopped by its
+       Q-channel. On the system bus, ``sberror`` 2 for the stopped cluster,
+       an unmapped address, a missing shared-memory offset and an SLVERR
+       range, 3 for a misaligned address, 4 for a 16-bit access, and
+       ``sbbusyerror`` for an ``sbaddress0`` write and an ``sbdata0`` read
+       during a DRAM read and an ``sbdata0`` write during a DRAM write, with
+       the DRAM latency at 200 to 250 cycles. No access may start while
+       ``sberror`` or ``sbbusyerror`` is set. ``cmderr`` 1 and a hart that
+       becomes unavailable while it owes an answer cannot be reached from the
+       ports (Interface specification, Abstract commands), and the test
+       checks the bound that rules them out instead. The debug module's own
+       testbench reaches ``cmderr`` 1 with a slow hart model.
    * - ``debug_step``
      - One hart per cluster steps through ``debug_step_code``. ``dpc``
        moves by one instruction with cause 4, the stepped ``vse16.v`` is in
