@@ -35,6 +35,8 @@ main:
   slli s4, s5, 4
   li t0, RECORDS
   add s4, s4, t0
+  # only core 0 records the end of the kernel, so the others clear that slot
+  sw zero, 12(s4)
 
   record_cycles 0
   bnez s5, follower
@@ -123,7 +125,7 @@ compute:
   fence
   li a0, RECORDS
   la a1, gemm_cycles
-  li a2, 64
+  slli a2, s6, 4
   li a3, 1
   li a4, 0
   li a5, 0

@@ -78,9 +78,11 @@ together:
   addi s3, s3, 1
   addi t0, s2, 1
   bltu s3, t0, 1b
+  # only the records of the pairs that ran, one per core and core 0's own
   li a0, RECORDS
   la a1, softmax_cycles
-  li a2, 16 * MAX_PAIRS
+  addi a2, s2, 1
+  slli a2, a2, 4
   call dma_copy
 
   # tell the host
