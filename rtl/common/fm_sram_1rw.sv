@@ -71,7 +71,7 @@ module fm_sram_1rw #(
 
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
-            .ce_in  (i_req && (ADDR_W == 11 || i_addr[ADDR_W-1:11] == row)),
+            .ce_in  (i_req && (i_addr >> 11) == row),
             .we_in  (i_we),
             .addr_in(i_addr[10:0]),
             .wd_in  ({7'd0, i_wdata[column*32+:32]}),
