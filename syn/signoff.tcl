@@ -28,22 +28,68 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
-# Router DRC count from the last detailed-route report
-set violations 0
-set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc_file] } {
-  set drc [open $drc_file r]
-  while { [gets $drc line] >= 0 } {
-    if { [string match "violation type:*" $line] } {
-      incr violations
+# Router DRC from the last detailed-route report. The router writes a type
+# line, a sources line, optional comment lines and a box line per violation,
+# and an empty file when it leaves none. Any other line stops the run, so an
+# unread report never counts as clean.
+proc fm_route_violations { file } {
+  if { ![file exists $file] } {
+    error "no route DRC report $file"
+  }
+  set types 0
+  set boxes 0
+  set in [open $file r]
+  while { [gets $in line] >= 0 } {
+    if { [regexp {^\s*violation type: } $line] } {
+      incr types
+    } elseif { [regexp {^\s*bbox = \(.*\) on Layer } $line] } {
+      incr boxes
+    } elseif { ![regexp {^\s*((srcs|comment|congestion information):.*)?$} $line] } {
+      close $in
+      error "unparsed line in $file: $line"
     }
   }
-  close $drc
+  close $in
+  if { $types != $boxes } {
+    error "$file lists $types violations but $boxes locations"
+  }
+  return $types
 }
+
+# Hold buffers added by the repairs after clock tree synthesis and after
+# global routing. Each repair prints either a count or that it found nothing.
+proc fm_hold_buffers { logs } {
+  set total 0
+  foreach log $logs {
+    if { ![file exists $log] } {
+      error "no flow log $log"
+    }
+    set in [open $log r]
+    set text [read $in]
+    close $in
+    set results 0
+    foreach line [split $text "\n"] {
+      if { [regexp {Inserted ([0-9]+) hold buffers} $line -> count] } {
+        incr total $count
+        incr results
+      } elseif { [string match "*No hold violations found*" $line] } {
+        incr results
+      }
+    }
+    if { $results == 0 } {
+      error "no hold repair result in $log"
+    }
+  }
+  return $total
+}
+
+set violations [fm_route_violations $::env(REPORTS_DIR)/5_route_drc.rpt]
+set hold_buffers [fm_hold_buffers [list $::env(LOG_DIR)/4_1_cts.log $::env(LOG_DIR)/5_1_grt.log]]
 
 set clean [expr {$failed == 0 && $unrouted == 0 && $violations == 0}]
 set out [open $::env(REPORTS_DIR)/fm_signoff.rpt a]
 puts $out "  unrouted nets: $unrouted"
 puts $out "  router DRC violations: $violations"
+puts $out "  hold buffers from repair: $hold_buffers"
 puts $out [expr {$clean ? "verdict: PASS" : "verdict: FAIL"}]
 close $out
