@@ -69,8 +69,14 @@ proc fm_report { file stage corners checks } {
       set counted [expr {$corner in $corners && $check in $checks}]
       foreach group $groups {
         set slack [fm_worst $corner $delay $group]
+        # A counted check without a single register path was not timed at all
         if { $slack eq "" } {
-          puts $out [format "  %-2s %-5s %-10s no paths" $corner $check $group]
+          set verdict ""
+          if { $counted && $group eq "reg2reg" } {
+            set verdict "  FAIL"
+            incr failed
+          }
+          puts $out [format "  %-2s %-5s %-10s no paths%s" $corner $check $group $verdict]
           continue
         }
         set verdict "ok"
