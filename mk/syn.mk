@@ -2,7 +2,8 @@
 
 SYN_BUILD := $(BUILD)/syn
 SYN_TOP ?= fm_top
-PNR_TOP ?= fm_router
+PNR_TOP ?=
+PNR_UNITS := fm_router fm_memtile fm_dma
 SYN_F ?=
 SYN_UTILIZATION ?= 40
 SYN_DENSITY ?= 0.60
@@ -74,7 +75,16 @@ synth: syn-check
 	@sed -n '1,3p' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_data_paths.rpt
 	@grep -q '^verdict: PASS' $(call syn_reports,$(SYN_TOP),$(SYN_PARAMS))/fm_synth_timing.rpt
 
-# Full layout to a routed block with timing and DRC at both corners
+# Full layout to a routed block with timing and DRC at both corners. Without
+# PNR_TOP every unit of PNR_UNITS is laid out in turn, one at a time.
+ifeq ($(PNR_TOP),)
+pnr: syn-check
+	@failed=""; for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr PNR_TOP=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi; \
+	echo "pnr: $(words $(PNR_UNITS)) units passed"
+else
 pnr: syn-check
 	@mkdir -p $(SYN_BUILD)
 	$(call syn_orfs,$(PNR_TOP),$(PNR_PARAMS)) finish
@@ -82,6 +92,7 @@ pnr: syn-check
 		RUN_LOG_NAME_STEM=fm_signoff
 	@sed -n '/^summary/,$$p' $(call syn_reports,$(PNR_TOP),$(PNR_PARAMS))/fm_signoff.rpt
 	@grep -q '^verdict: PASS' $(call syn_reports,$(PNR_TOP),$(PNR_PARAMS))/fm_signoff.rpt
+endif
 
 pnr-%:
 	$(MAKE) pnr PNR_TOP=fm_$*
@@ -89,27 +100,79 @@ pnr-%:
 pnr-clean: syn-check
 	$(call syn_orfs,$(PNR_TOP),$(PNR_PARAMS)) clean_all
 
-# Netlist leaves reset from an all-X start in Icarus, one bench per top
-GLS_TOP ?= $(SYN_TOP)
-GLS_NETLIST ?= $(call syn_results,$(GLS_TOP),$(SYN_PARAMS))/1_2_yosys.v
+# Netlist checks, on the small build of the whole block unless told otherwise.
+# They take the netlist of the flow's synthesis step alone, without timing.
+GLS_TOP ?= fm_top
+GLS_PARAMS ?= $(if $(filter fm_top,$(GLS_TOP)),SMALL 1)
+GLS_BUILD := $(SYN_BUILD)/gls/$(GLS_TOP)_$(call syn_variant,$(GLS_PARAMS))
+GLS_NETLIST ?= $(call syn_results,$(GLS_TOP),$(GLS_PARAMS))/1_2_yosys.v
 GLS_BENCH ?= syn/gls/tb_$(patsubst fm_%,%,$(GLS_TOP))_reset.sv
 GLS_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELLS := $(addprefix $(GLS_CELL_DIR)/asap7sc7p5t_,AO_RVT_TT_201020.v INVBUF_RVT_TT_201020.v \
 	OA_RVT_TT_201020.v SEQ_RVT_TT_220101.v SIMPLE_RVT_TT_201020.v)
 IVERILOG ?= iverilog
 
-.PHONY: gls-reset
+# Top parameters as name and value pairs, turned into overrides of bench $(2)
+gls_overrides = $(if $(1),-P$(2).$(word 1,$(1))=$(word 2,$(1)) $(call gls_overrides,$(wordlist 3,$(words $(1)),$(1)),$(2)))
+
+.PHONY: gls gls-netlist gls-reset gls-top
+
+gls: gls-reset gls-top
+
+gls-netlist: $(GLS_NETLIST)
+
+# The flow decides whether the netlist is out of date
+$(GLS_NETLIST): syn-check FORCE
+	@mkdir -p $(SYN_BUILD)
+	$(call syn_orfs,$(GLS_TOP),$(GLS_PARAMS)) $@
 
 # Icarus cannot honour ifnone on edge paths in the cell models, and only the
 # zero-delay function is used here, so those notices are dropped. A port width
 # mismatch means the netlist predates the current package, and fails the run.
-gls-reset: syn-check
-	@mkdir -p $(SYN_BUILD)/gls
-	@test -f $(GLS_NETLIST) || (echo "gls: no netlist $(GLS_NETLIST), run make synth first"; exit 1)
-	$(IVERILOG) -g2012 -o $(SYN_BUILD)/gls/$(GLS_TOP).vvp -s $(basename $(notdir $(GLS_BENCH))) \
+gls-reset: $(GLS_NETLIST)
+	@mkdir -p $(GLS_BUILD)
+	$(IVERILOG) -g2012 -o $(GLS_BUILD)/reset.vvp -s $(basename $(notdir $(GLS_BENCH))) \
+		$(call gls_overrides,$(GLS_PARAMS),$(basename $(notdir $(GLS_BENCH)))) \
 		rtl/pkg/fm_pkg.sv $(GLS_BENCH) syn/gls/fm_macro_models.sv $(GLS_NETLIST) $(GLS_CELLS) \
-		> $(SYN_BUILD)/gls/$(GLS_TOP).build.log 2>&1 \
-		|| (grep -v 'sorry: ifnone' $(SYN_BUILD)/gls/$(GLS_TOP).build.log | head -20; exit 1)
-	@! grep -E 'expects [0-9]+ bit|Unknown module' $(SYN_BUILD)/gls/$(GLS_TOP).build.log
-	vvp -n $(SYN_BUILD)/gls/$(GLS_TOP).vvp | tee $(SYN_BUILD)/gls/$(GLS_TOP).log
-	@grep -q ': PASS$$' $(SYN_BUILD)/gls/$(GLS_TOP).log
+		> $(GLS_BUILD)/reset.build.log 2>&1 \
+		|| (grep -v 'sorry: ifnone' $(GLS_BUILD)/reset.build.log | head -20; exit 1)
+	@! grep -E 'expects [0-9]+ bit|Unknown module' $(GLS_BUILD)/reset.build.log
+	vvp -n $(GLS_BUILD)/reset.vvp | tee $(GLS_BUILD)/reset.log
+	@grep -q ': PASS$$' $(GLS_BUILD)/reset.log
+
+# One top-level test of the harness on the netlist in Verilator, comparing end
+# states because the commit monitors need the RTL hierarchy. Yosys gives each
+# cell the logic of its Liberty function and flattens the netlist, which
+# Verilator converts about three times faster than a hierarchy of small cells.
+# The macros stay instances of their models.
+GLS_TEST ?= tiles
+GLS_SIZE = $(if $(findstring SMALL 1,$(GLS_PARAMS)),small,large)
+GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+GLS_LIBS := $(addprefix $(GLS_LIB_DIR)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz INVBUF_RVT_TT_nldm_220122.lib.gz \
+	OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz)
+GLS_MACRO_LIBS := $(addprefix $(GLS_LIB_DIR)/,$(addsuffix .lib,fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 \
+	fakeregfile_128x64))
+
+$(GLS_BUILD)/flat.v: $(GLS_NETLIST) syn/gls/fm_icg_model.sv
+	@mkdir -p $(@D)
+	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/flat.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
+		read_verilog -sv syn/gls/fm_icg_model.sv; read_liberty -lib $(GLS_MACRO_LIBS); read_verilog $(GLS_NETLIST); \
+		hierarchy -check -top $(GLS_TOP); proc; flatten; opt_clean -purge; write_verilog -noattr $@"
+
+# The harness sources and programs are defined in mk/top.mk, which is read later
+.SECONDEXPANSION:
+$(GLS_BUILD)/Vfm_dut: $(GLS_BUILD)/flat.v syn/gls/fm_macro_models.sv $$(TOP_HARNESS_SOURCES) \
+		$$(TOP_HEADERS) $$(TOP_MODEL_LIB)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --Mdir $(@D)/obj $(GLS_BUILD)/flat.v syn/gls/fm_macro_models.sv \
+		--top-module $(GLS_TOP) -CFLAGS "$(call top_cflags,$(GLS_SIZE))" \
+		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/verilator.log 2>&1 \
+		|| (tail -n 30 $(@D)/verilator.log; exit 1)
+	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+		>> $(@D)/verilator.log 2>&1 || (tail -n 30 $(@D)/verilator.log; exit 1)
+	cp $(@D)/obj/Vfm_dut $@
+
+gls-top: $(GLS_BUILD)/Vfm_dut $$(TOP_PROGRAMS)
+	$(GLS_BUILD)/Vfm_dut +test=$(GLS_TEST) +seed=$(TOP_SEED) +sw=$(SW_BUILD) +random=$(TOP_BUILD)/random \
+		+verilator+seed+$(TOP_SEED) +verilator+rand+reset+2 > $(GLS_BUILD)/$(GLS_TEST).log 2>&1; \
+		status=$$?; tail -n 3 $(GLS_BUILD)/$(GLS_TEST).log; test $$status -eq 0
+	@grep -qE "^top $(GLS_SIZE) $(GLS_TEST) seed=[0-9]+: PASS" $(GLS_BUILD)/$(GLS_TEST).log
