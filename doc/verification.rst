@@ -1288,3 +1288,91 @@ minutes of one core on a loaded machine, most of it in the router packet
 proof and the shared-memory data proof. It should be run after any change
 to the power controller, the router, the shared memory, the event unit, the
 clock gate or the files in ``dv/formal``.
+
+Layout and netlist checks
+-------------------------
+
+A release also passes ``make pnr`` and ``make gls``. Both run outside
+``make ci``, because a layout takes about an hour per unit and the netlist
+checks need a synthesis of the whole small build.
+
+Layout
+~~~~~~
+
+``make pnr`` takes every unit of ``PNR_UNITS`` in ``mk/syn.mk`` through the
+stock OpenROAD flow on ASAP7, one unit at a time, from ``syn/config.mk`` and
+``syn/fm.sdc``. ``make pnr PNR_TOP=fm_router`` (or ``make pnr-router``)
+lays out one unit. Units are laid out whole. The memory tile (42,133 cells
+before placement) and the DMA (45,867) are the only ones past 40,000 cells,
+and most of their area is macros, so they are not cut down. The shared
+memory, the cores, the vector units and the clusters are not laid out.
+
+After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
+its extracted parasitics and writes ``fm_signoff.rpt`` next to the flow's
+reports. The run passes only when all of the following hold:
+
+* no negative setup or hold slack at the slow (``WC``) and the fast
+  (``BC``) corner in any path group, with propagated clocks, and every
+  counted check finds register-to-register paths;
+* every signal net with two or more pins has wiring;
+* the router's last DRC report (``5_route_drc.rpt``) lists no violation.
+
+The script stops with an error, which fails the run, when the parasitics or
+the DRC report are missing or when the DRC report has a line it cannot
+read. It also adds up the hold buffers that the flow's repairs after clock
+tree synthesis and after global routing report in their logs, and it fails
+when either log has no result from its hold repair. The report ends with
+``verdict: PASS`` or ``verdict: FAIL``, and ``make pnr`` prints the summary
+from the line ``summary`` on.
+
+The SDC gives every data port a minimum and a maximum delay. Until clock
+tree synthesis both sides of a port see an ideal clock. After it, our own
+registers see the propagated tree, while the input minimum delay (46 ps)
+still counts from the latency-free clock edge at the port. Every input
+then shows a hold violation of about one insertion delay. In the router
+that is 543 ps at the slow corner, through the block's clock gate, the
+tree and a buffer entry's own gate, so the first input misses hold by
+461.1 ps at the slow corner and 243.0 ps at the fast one. The flow's
+repair then inserts hold buffers on each of the 11,408 failing endpoints
+until it reaches its limit of a fifth of the cells (7,125 buffers, with
+416.9 ps still missing) and stops the layout with RSZ-0060. This has to be
+fixed in the SDC, which must place the input minimum delays on the launch
+edge of a neighbour in the same tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Worst setup, slow and fast corner
+     - Worst hold, slow and fast corner
+     - Result
+   * - ``fm_rr_arbiter``
+     - 49
+     - 6 um²
+     - +1300.9 ps, +1406.7 ps
+     - +40.9 ps, +43.9 ps
+     - passes, no hold buffers (``make pnr PNR_TOP=fm_rr_arbiter``)
+   * - ``fm_router``
+     - 30,511 before placement
+     - 6,636 um² after placement
+     - +776.8 ps, +1272.0 ps after clock tree synthesis
+     - -461.1 ps, -243.0 ps after clock tree synthesis
+     - stops in clock tree synthesis (``make pnr PNR_TOP=fm_router``)
+   * - ``fm_memtile``
+     - 42,133 and 68 macros before placement
+     - 223,498 um², 217,890 of them macros
+     - not reached
+     - not reached
+     - stopped in macro placement after 26 minutes
+   * - ``fm_dma``
+     - 45,867 and 4 macros before placement
+     - not run
+     - not run
+     - not run
+     - not run
+
+The slack figures of the router after clock tree synthesis use placement
+parasitics and were taken in a separate OpenROAD session on the flow's
+placed block, because the flow stops before it writes its own.
