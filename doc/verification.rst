@@ -1376,3 +1376,35 @@ edge of a neighbour in the same tree.
 The slack figures of the router after clock tree synthesis use placement
 parasitics and were taken in a separate OpenROAD session on the flow's
 placed block, because the flow stops before it writes its own.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make gls`` checks the synthesized netlist of the small build
+(``GLS_TOP=fm_top``, ``GLS_PARAMS="SMALL 1"`` unless set). It runs only
+the flow's synthesis step (``make gls-netlist``) and then two checks:
+
+* ``make gls-reset`` simulates the netlist in Icarus with the platform's
+  cell models and our own models of the fakeram macros
+  (``syn/gls/fm_macro_models.sv``). Every flop, latch and macro starts
+  unknown, every payload input is held unknown while the valid and select
+  inputs are held low, and ``syn/gls/tb_top_reset.sv`` asserts the reset
+  for 16 cycles. It then fails on any unknown value of a
+  control output (APB ready, every AXI valid and ready, the Q-channel
+  outputs and the interrupts) in any of the 256 cycles after the reset.
+* ``make gls-top`` runs one top-level test (``GLS_TEST``, ``tiles`` unless
+  set) of the C++ harness on the netlist in Verilator. Yosys gives every
+  cell the logic of its Liberty function and flattens the netlist first,
+  and the clock gate, whose Liberty view has no function, comes from
+  ``syn/gls/fm_icg_model.sv``. The commit monitors need the RTL hierarchy,
+  so the test compares end states (as with ``TOP_TRACE=0``).
+
+Another top can be given, for example ``make gls-reset GLS_TOP=fm_router``,
+which uses ``syn/gls/tb_router_reset.sv``.
+
+The small build synthesizes to 1,530,242 cells (2.8e5 um²) in 1 h 55 min,
+77% of it in ABC, with a peak of 1.5 GB. Icarus could not elaborate that
+netlist on a machine shared with other jobs. With the platform's cell
+models it had taken 13.4 GB after two minutes, and 12.6 GB with cells
+written from their Liberty functions, and both runs were stopped there.
+So neither ``gls-reset`` nor ``gls-top`` has run on the whole small build.
