@@ -1400,7 +1400,8 @@ the flow's synthesis step (``make gls-netlist``) and then two checks:
   so the test compares end states (as with ``TOP_TRACE=0``).
 
 Another top can be given, for example ``make gls-reset GLS_TOP=fm_router``,
-which uses ``syn/gls/tb_router_reset.sv``.
+which uses ``syn/gls/tb_router_reset.sv``. The router's netlist (30,511
+cells) passes it, and Icarus takes under a minute.
 
 The small build synthesizes to 1,530,242 cells (2.8e5 um²) in 1 h 55 min,
 77% of it in ABC, with a peak of 1.5 GB. Icarus could not elaborate that
