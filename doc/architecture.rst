@@ -85,7 +85,8 @@ module per remaining stage.
    * - ``fm_core_execute``
      - ALU, branch resolution, multiplier and divider, vset, vector ranges
    * - ``fm_core_memory``
-     - Issue rules, vector range table, LSU, parked blocking responses
+     - Issue rules, vector range table, LSU with its request queue, parked
+       blocking responses
    * - ``fm_core_writeback``
      - Retirement, traps, debug entry, vector issue queue
    * - ``fm_core_csr``
@@ -113,6 +114,8 @@ register-file write, or a multiply that is still in execute.
      - end of memory (the last add is done there)
    * - Local shared-memory load, AMO, LR, SC
      - the load-return write port, two cycles after the request is accepted
+       (three cycles after the memory stage when the first offer is
+       accepted)
    * - Other loads, CSR reads, ``vmv.x.s``, ``vcpop.m``, ``vfirst.m``
      - the write-back write port
 
@@ -140,20 +143,85 @@ responses are in, and fetch stops until the next redirect.
 Memory stage and the data port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The memory stage checks alignment, the address map and the PMP, then
-issues. Local shared-memory loads and AMOs do not block: they retire at
-write-back and their data arrives through the second register-file port, with a
+The memory stage checks alignment, the address map, the PMP and the
+legality of LR, SC and AMOs, then writes the access into a request queue of
+two entries: the port register, which drives ``o_dmem_valid`` and
+``o_dmem_req``, and one skid entry behind it. From that moment the access
+counts as issued and its instruction moves on to write-back. ``i_dmem_ready``
+only pops the port register. The memory stage stalls when the skid entry is
+occupied, when the four-entry response tag queue is full (it counts queued
+and accepted accesses together) or when the posted-store counter is
+saturated, and all three are registers. So no stall, fetch decision or
+write-back of a core depends in the same cycle on how the shared memory
+arbitrates the other ports. A faulting access never enters the queue and
+traps at write-back.
+
+Local shared-memory loads and AMOs do not block: they retire at write-back
+and their data arrives through the second register-file port, with a
 scoreboard that holds back any instruction reading or writing their
 destination. Loads from anywhere else, and every peripheral access, block
 write-back until their response, so an error response gives a precise
 access fault. Stores to L2, DRAM and remote shared memory are posted and
-counted until ``i_posted_ack``.
+counted from their issue until ``i_posted_ack``.
 
-Nothing younger than the write-back instruction reaches the data port while
-that instruction may still trap or redirect (an exception, a blocking
-access, a CSR instruction, MRET, WFI, FENCE, FENCE.I, an interrupt or halt
-bubble, or a vector instruction that may still fail its vstart check). This
-is a registered condition, so ``o_dmem_valid`` never depends on a response.
+.. list-table:: Local access timing, every offer accepted at once
+   :header-rows: 1
+
+   * - Cycle
+     - ``lw a0, 0(a1)``
+     - ``add a2, a0, a3`` right behind it
+   * - ``t``
+     - memory stage, written into the port register
+     - decode, stalled
+   * - ``t + 1``
+     - offered and accepted at the port
+     - decode, stalled
+   * - ``t + 2``
+     - bank access
+     - decode, stalled
+   * - ``t + 3``
+     - data on the load-return port, bypassed into decode
+     - decode, proceeds
+   * - ``t + 4``
+     -
+     - execute
+
+A dependent instruction therefore enters execute five cycles after its load
+did, one cycle later than with a combinational request, and four
+independent instructions between the two hide the load. A load that
+overwrites its own base (``lw a0, 0(a0)``) waits one cycle more in a chain,
+because the write-after-write check holds it until the older load's data is
+written. Independent loads and stores still issue one per cycle when the
+port accepts one per cycle. In that stream the queue holds one entry, the
+tag queue three and the data-port router two accepted requests.
+
+Nothing younger than the write-back instruction enters the queue while that
+instruction may still trap or redirect (an exception, a blocking access, a
+CSR instruction, MRET, WFI, FENCE, FENCE.I, an interrupt or halt bubble, or a
+vector instruction that may still fail its vstart check). This is a
+registered condition. An access that is already in the queue is older than
+anything write-back can trap on, so it always completes, also across an
+interrupt or a halt request. A halting hart reaches ``RUN_HALTED`` only when
+the tag queue, and with it the request queue, is empty.
+
+The queue is a FIFO and the port answers in order, so a hart's scalar
+accesses stay in program order. FENCE waits until the tag queue and the
+posted-store counter are empty. ``o_scalar_store_pending`` covers every
+store in the tag queue, every posted store and, in addition, any request
+still in the request queue, so the vector sequencer never lets a vector
+memory instruction overtake an older scalar load that has not reached the
+port. The range check of scalar accesses against older vector ranges stays
+in the memory stage, in front of the queue.
+
+A WFI reports ``o_sleeping`` only once the request queue is empty. A request
+waiting at the network interface's word port does not count for the
+Q-channel drain, so a core with a queued request must count as awake.
+
+Instruction fetch has no such dependence and keeps its request as it is.
+``i_fetch_ready`` only advances the fetch address and the outstanding
+count, and the cache's ready for a core comes from that core's own miss
+state register, so no core's fetch or stall depends on another core's
+request in the same cycle.
 
 Traps, interrupts and debug
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -165,8 +233,9 @@ bubble reaches write-back we check again that the interrupt is still
 pending and enabled, and otherwise drop it, so a CSR write that disables
 interrupts in between is honoured. A blocking load that waits at write-back
 raises ``o_dmem_cancel`` while an enabled interrupt is pending or a halt is
-requested. A cancelled response traps or halts at the load, which then runs
-again.
+requested. The cancel is a level, so when the wait load is still in the
+request queue the event unit cancels it in the cycle it accepts it. A
+cancelled response traps or halts at the load, which then runs again.
 
 A WFI sleeps at write-back while the next two instructions wait in execute
 and memory. When an interrupt becomes pending, or a halt or a step is
@@ -240,16 +309,21 @@ Scalar-returning vector instructions carry their result in ``rd_value``.
 Entering debug mode produces no record.
 
 Local loads retire before their data is back, so their records wait at the
-head of a four-entry queue until the value arrives on the load-return port,
+head of a five-entry queue until the value arrives on the load-return port,
 and later records wait behind them. Values come back in issue order, which
-is record order, so a second small FIFO pairs them. When the queue has
-three entries, the core stops new instructions from entering write-back
-until it drains. With the shared memory's two-cycle latency this never
-happens, and the testbench provokes it by delaying local responses.
+is record order, so a second small FIFO pairs them. When the queue has four
+entries, the core stops new instructions from entering write-back until it
+drains. A local load's record waits two cycles for its value when the
+load's first offer is accepted, so a load that waits one cycle at the port
+costs no cycle. One that waits two cycles, followed by single-cycle
+instructions, holds write-back for two cycles, which is what the same wait
+cost in the memory stage before the request queue. The testbench also
+provokes the hold by delaying local responses.
 
-``o_trace_store`` shows every scalar store in the cycle after the data port
-accepts it, with the bus address, byte enables and the data as driven on
-the port (replicated across the word for byte and halfword stores). This
+``o_trace_store`` shows every scalar store in the cycle after it enters the
+request queue, which is before the commit record of its instruction, with
+the bus address, byte enables and the data as they are later driven on the
+port (replicated across the word for byte and halfword stores). This
 includes peripheral stores and posted stores that fail later. AMOs and SC
 do not appear.
 
@@ -1447,6 +1521,126 @@ back to back beside them on both builds. The banks cost the small build's
 softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build.
+
+Kernels and the targets
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each of the two performance targets of the specification is limited by
+one pipe: the multiply pipe for the GEMM and the NLU for softmax. The
+kernels of the top-level tests (``gemm.S`` and ``softmax.S`` in
+``dv/tests/cases/top``) are written to keep that pipe busy, and the cycle
+profile of the harness (see the Verification document, Kernel figures)
+shows where the other cycles go.
+
+A core's share of the 64x64x64 GEMM is 4,096 cycles of dot products at 16
+MACs per cycle. We work in blocks of four rows by 32 columns at LMUL 4
+with one accumulator per row. For each group of four k the loop loads B
+once with ``vle32.v`` and issues four ``vdot4.vx``, each with the A word of
+its row from a scalar load. A dot product takes its scalar when it enters
+the issue queue, so the load of the next group's word into the same
+register can follow it at once. A block then adds four ``vrequant.vx`` and
+three ``vmacc.vx`` for the packing (r0 + (r1 + (r2 + r3 << 8) << 8) << 8),
+so the multiply pipe has 512 + 56 cycles of work per block, which bounds
+the kernel at 90% of peak.
+
+LMUL 4 is chosen for two reasons. An instruction of eight groups covers
+the eight cycles from a group's issue to the first cycle a dependent
+instruction may read it, so the packing chain runs without a bubble, where
+at LMUL 2 each dependent step lost four cycles. And the loop over two
+groups of k is 88 bytes, which together with the four words that fetch
+runs ahead stays within the four lines of the L0. An earlier kernel with
+eight rows at LMUL 2 had a 152-byte loop, missed the L0 on every line of
+every pass, and reached 71.4% of peak. Each accumulator is cleared right
+after the packing has read it, and the row whose chain is longest (row 0,
+which also gets the bias and the XOR) is the last one the next block adds
+to.
+
+Two effects outside the vector unit cost the most before they were
+removed. The first block ran its code cold, with instruction-cache
+refills from DRAM inside the measured window (about 460 cycles on seed 1
+and 1,200 on seed 3), so core 0 now goes once through the code of one
+block with ``vl`` = 0 while the DMA brings A and B in. That pass takes
+about 740 cycles, most of them refills, and the whole kernel with its DMA
+pays for the part that outlasts the DMA. And the programs kept their
+``mcycle`` records in DRAM. A scalar store to DRAM stays posted until its
+write response, the sequencer holds a vector memory instruction behind it,
+and a ``fence`` waits for it, so the records now stay in shared memory
+until the last window is over. With the present softmax program but its
+records written to DRAM between rows, the first ``vle16.v`` of the warm
+row waits in the sequencer for the previous row's record store for 12, 79
+and 209 cycles on seeds 1 to 3 (``store-wait`` in the profile). The
+earlier program wrote its records the same way, which explains why its
+figures (253, 322 and 387 cycles) depended on the seed.
+
+.. list-table:: GEMM cycles per block, slowest core (``gemm_target``, seed 1)
+   :header-rows: 1
+
+   * - Class
+     - Multiply pipe
+     - Sequencer
+   * - Busy (group issued, or dispatch)
+     - 568.0
+     - 94.6
+   * - Read-after-write
+     - 1.6
+     -
+   * - Queue of the multiply pipe full
+     -
+     - 459.4
+   * - Queue of the ALU full
+     -
+     - 20.5
+   * - Empty
+     - 12.5
+     - 7.6
+   * - Clock gated
+     - 1.6
+     - 1.6
+   * - Total
+     - 583.7
+     - 583.7
+
+The multiply pipe is idle for 126 of the 4,670 cycles: 44 at the start,
+before the first B and A words have arrived, 6 to 8 at each block
+boundary, where the clears and the bias wait in the ALU's queue so that
+the sequencer cannot hand out the next block's first dot product, and 34
+at the end, while the last packing and store drain. The kernel reaches
+87.7% of peak on seeds 1 to 3.
+
+Softmax of a 256-element row needs 128 NLU cycles: ``vexp.vx`` and
+``vrecmul.vx`` over two LMUL 8 groups of 128 16-bit elements each, at four
+elements per cycle. The rest of the 253 cycles is the critical path
+around them, as a cycle trace of the row shows (``+profile_trace``).
+
+.. list-table:: Softmax warm row, core 0 alone (``softmax_target``, seed 1)
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+   * - Two ``vle16.v`` and the maximum, to ``vmv.x.s`` in the core
+     - 67
+   * - ``vexp.vx`` issued
+     - 7
+   * - Exponentials in the NLU
+     - 64
+   * - Last sum group, reduction tree and ``vmv.x.s``
+     - 22
+   * - ``vrecmul.vx`` issued
+     - 7
+   * - Reciprocal multiplies in the NLU
+     - 64
+   * - Last store and ``fence``
+     - 22
+
+The two loads take 48 cycles for 32 cycles of bank requests, because the
+load-store unit pauses one cycle in every five and four cycles between the
+two instructions. We have not yet looked into the cause. The maximum uses
+two chained ``vredmax.vs``, because the first one then runs beside the
+second load, which saves about 16 cycles against a ``vmax.vv`` followed by
+one reduction. The row loop is 106 bytes and sits in four aligned lines, so
+the second row of a pair fetches nothing. With every core on its own row
+at once, rows are placed eight banks apart, and the worst core takes 255
+cycles. The figures do not change over seeds 1 to 5.
 
 Mesh, network interface and memory tile
 ---------------------------------------

@@ -66,6 +66,13 @@ stops at the end of that cycle with the first message as its result.
      - Reads ELF32 program segments and symbols with the reference model's
        reader, writes them into the DRAM model and the reference, and
        clears the test mailbox at ``0x9000_0000``.
+   * - Cycle profile
+     - Monitors bound into every core and vector unit (``fm_dv_core_monitor``
+       and ``fm_dv_vector_monitor``) put each cycle of the core, the
+       sequencer and each vector pipe into one class and report it to the
+       harness, which adds the classes up between a hart's reads of
+       ``mcycle``. They only read signals. The kernel tests print the
+       result as ``profile`` lines (see Kernel figures).
 
 Comparison with the reference model
 -----------------------------------
@@ -91,6 +98,21 @@ write response of its last element.
 AMOs and SC are left out of the store stream, since they are performed in
 the memory. Vector register contents are compared through the stores and
 scalar results that depend on them.
+
+Shared memory keeps its power-up contents, which the specification leaves
+undefined, so the reference cannot know what a byte holds before some master
+writes it. The reference therefore keeps one written bit per shared-memory
+byte. Stores, AMOs and SC of every core, vector stores of every lane, DMA
+writes (local or over the mesh) and the loader set it, and so do system bus
+writes, which the harness follows through the ``sbcs``, ``sbaddress0`` and
+``sbdata0`` writes that it makes on the APB. A scalar or vector load, an
+AMO or LR, or a DMA read that touches a byte whose bit is clear fails the
+test at once with the address, the hart (for the DMA, the hart that pushed
+the descriptor), its pc and the cycle of the commit. This is a fault of the
+test program, not of the design, and it is named before any mismatch it
+would cause. Without the trace the reference runs ahead of the RTL at boot,
+and such a read is reported with the cycle of the boot instead. The bits are
+never cleared, because no reset clears the SRAMs. L2 is not tracked.
 
 Some values are left to timing by the specification, so the reference
 cannot know them. With each commit we hand the RTL's destination value to
@@ -145,7 +167,7 @@ Tests
 
 Each test is one run of the harness, selected with ``+test=NAME``. It
 prints one result line, for example
-``top large softmax_random seed=1: PASS cycles=215 worst=3.58e-04 compare=lockstep (300 commits)``.
+``top large softmax_random seed=1: PASS cycles=253 cold=280 together=253,253,255,253 (cold=253,253,255,253, starts within 27 cycles) worst=2.16e-05 compare=lockstep (1533 commits) timed=42``.
 
 .. list-table:: Tests
    :header-rows: 1
@@ -165,20 +187,22 @@ prints one result line, for example
      -
    * - ``softmax_random``, ``softmax_equal``, ``softmax_dominant``
      - both
-     - Cluster 0 is booted over APB. Core 0 brings two 256-element Q7.8
-       rows from DRAM with the DMA, runs the kernel on each (two LMUL=8
-       ``vle16``, ``vredmax``, ``vexp.vx``, ``vwredsumu``, ``vrecmul.vx``,
-       two ``vse16``), returns the rows with the DMA and writes
-       ``HOST_IRQ``. The harness sees ``o_irq`` rise, clears
-       ``IRQ_STATUS`` and sees it fall. The results must equal the
-       reference bit for bit and lie within 2^-7 of the float64 softmax of
-       the same inputs. Rows are random in [-8, 8), all equal, or one
-       maximum with the other 255 elements 5 to 7 below it.
+     - Cluster 0 is booted over APB. Core 0 brings 256-element Q7.8 rows
+       from DRAM with the DMA and runs the kernel (two LMUL=8 ``vle16``,
+       ``vmax.vv``, ``vredmax``, ``vexp.vx``, ``vwredsumu``,
+       ``vrecmul.vx``, two ``vse16``) on two rows alone. Then every core
+       runs two rows of its own at the same time. Core 0 returns the rows
+       with the DMA and writes ``HOST_IRQ``. The harness sees ``o_irq``
+       rise, clears ``IRQ_STATUS`` and sees it fall. The results must
+       equal the reference bit for bit and lie within 2^-7 of the float64
+       softmax of the same inputs. Rows are random in [-8, 8), all equal,
+       or one maximum with the other 255 elements 5 to 7 below it.
      - DR-4
    * - ``softmax_target``
      - large
-     - The random rows again, failing when the second row takes more than
-       256 cycles.
+     - The random rows again, failing when the second row of core 0
+       alone, or the second row of any core while all of them run, takes
+       more than 256 cycles.
      - DR-12
    * - ``gemm``
      - both
@@ -475,6 +499,28 @@ prints one result line, for example
        write and read as soon as its harts read as available, and the
        rerun must give the full output, compared in end state.
      - DR-7
+   * - ``reset_skew``
+     - both
+     - Accesses in every cycle from the first one after a reset to 4 cycles
+       past the release of the cluster's unit resets (2 cycles after the
+       block reset and ``ndmreset``, 4 after QREQn rises, as in Interface
+       specification, Reset timing), one reset per access and cycle: a
+       ``BOOT_ADDR`` and ``ID``
+       read, a ``DOORBELL`` write to the last cluster, a debug access, a
+       system bus read of a shared-memory word written before the reset, and
+       a Q-channel request on the last cluster. This is done after the block
+       reset (the debug access is the ``dmactive`` write that must come
+       first), after ``ndmreset`` ends (every hart parked in WFI, the debug
+       access a ``dpc`` read of a hart with a halt request), and after QREQn
+       of the last cluster rises while every other core loads from that
+       cluster's shared memory (``mesh_stop``). Register accesses must
+       complete with the right value, the bus read must return the word or
+       ``sberror`` 2, the command must succeed with ``dpc`` at
+       ``BOOT_ADDR`` or give ``cmderr`` 4, the hart must then halt there,
+       and a Q-channel request must be answered, after which the cluster
+       runs again. QACCEPTn must rise exactly 2 cycles after QREQn, and no
+       remote load may hang or return a wrong value.
+     - DR-7, DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM
@@ -532,6 +578,19 @@ prints one result line, for example
        match the reference. On the large build elements i and i + 128
        write one byte, and the later element must remain.
      -
+   * - ``load_use``
+     - both
+     - Core 0 alone times loops of eight instructions per pass with
+       ``mcycle``: ALU instructions, a chain of loads in which each base is
+       the previous load's destination, the same chain with each load
+       overwriting its own base, and eight independent loads. Each loop
+       runs warm for 64 and for 32 passes, and the difference gives the
+       cycles of one pass. The chains must take 5 and 6 cycles per load,
+       and the independent loads exactly as long as the ALU instructions,
+       as in Interface specification, Scalar core (local load and store
+       timing). The loop counter, branch and branch bubbles fit in a
+       chain's stall cycles, so they do not add to it.
+     -
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
@@ -551,34 +610,94 @@ the reference. The reset tests and ``mesh_bank`` compare end state only,
 and ``dma_queue``, ``reset_qchannel_traffic``, ``reset_epoch`` and
 ``reset_epoch_load`` check themselves.
 
-Softmax cycles are measured by the program. It reads ``mcycle`` right
-before the first ``vle16`` and right after the ``fence`` that follows the
-last ``vse16``, and stores both in DRAM. The figure is that of the second
-row, which runs the same code as the first, warm in the instruction cache,
-with its input already in shared memory. That is how the kernel runs on
-every row of a layer but the first. The first row, whose window includes
-instruction-cache refills from DRAM, is reported beside it as ``cold``. On
-the small build a row does not fit in the register file, so the program
-takes it in strips of VLMAX elements, and the figure is reported only.
+Kernel figures
+~~~~~~~~~~~~~~
+
+Both kernels time themselves with ``mcycle``. A program keeps its readings
+in shared memory and copies them to DRAM with the DMA only after the last
+measured window, because a ``fence`` in a window would otherwise wait for a
+posted store to DRAM, whose latency the seed sets.
+
+Softmax reads ``mcycle`` right before the first ``vle16`` of a row and
+right after the ``fence`` that follows its last ``vse16``. Core 0 first
+runs a pair of rows alone, then every core runs a pair of its own at the
+same time, each pair 32 bytes further along the banks than the one before,
+so that cores that stream in step hit different banks. The figure of a
+pair is its second row, which runs the same code as the first, warm in the
+L0, with its input already in shared memory. That is how the kernel runs
+on every row of a layer but the first. The first row, whose window includes
+instruction fetches from the shared cache or DRAM, is reported beside it
+as ``cold``. The result line gives the figure of core 0 alone
+(``cycles``), then those of every core together (``together``) and how
+many cycles apart their second rows started. On the small build a row does
+not fit in the register file, so the program takes it in strips of VLMAX
+elements, and the figures are reported only.
 
 The GEMM computes C = A x B with A, B and C 64x64 INT8 matrices. Core 0
-brings A and B into shared memory with two DMA descriptors and releases
-the other cores with a software event. A is stored row-major with rows
-padded to 68 bytes, which puts the eight rows of a block on different
+brings A and B into shared memory with two DMA descriptors. While they
+run, it goes once through the measured code of one block with ``vl`` = 0,
+which changes no data and leaves the code in the instruction cache, and
+then releases the other cores with a software event. A is stored row-major with rows
+padded to 68 bytes, which puts the four rows of a block on different
 banks. B is packed by the harness so that each word holds four
-consecutive k of one column, so one unit-stride ``vle32`` at LMUL=2 loads
-four k of 16 columns (8 on the small build). Each core takes an equal
-share of the rows and works in blocks of 8 rows by VLMAX columns. A block
-keeps eight accumulators, and for every four k it loads B once and issues
-eight ``vdot4.vx``, one per row, each with a scalar load of four A bytes.
-The block is then requantized with ``vrequant.vx`` (the scale is drawn per
-seed, the shift is 16), packed four rows to a word as B is, and stored.
-After a ``fence`` and a barrier core 0 returns C with the DMA. Each core
-records ``mcycle`` around its compute loop, and core 0 also around the
-whole kernel, from before the first DMA push to the completion of the
-last. The figures are the MACs of one core (64^3 divided by the cores)
-over the slowest core's compute loop and over the whole kernel, against a
-peak of 16 MACs per cycle per core (8 on the small build).
+consecutive k of one column, so one unit-stride ``vle32`` at LMUL=4 loads
+four k of 32 columns (16 on the small build). Each core takes an equal
+share of the rows and works in blocks of 4 rows by VLMAX columns at
+LMUL=4. A block keeps four accumulators, and for every four k it loads B
+once and issues four ``vdot4.vx``, one per row, each with a scalar load of
+four A bytes. The block is then requantized in place with ``vrequant.vx``
+(the scale is drawn per seed, the shift is 16), packed four rows to a word
+as B is, and stored. After a ``fence`` and a barrier core 0 returns C with
+the DMA. Each core records ``mcycle`` around its compute loop, and core 0
+also around the whole kernel, from before the first DMA push to the
+completion of the last. The figures are the MACs of one core (64^3 divided
+by the cores) over the slowest core's compute loop and over the whole
+kernel, against a peak of 16 MACs per cycle per core (8 on the small
+build).
+
+The kernel tests also print where the cycles of a measured window went,
+from the cycle profile monitors. For the GEMM the window is the slowest
+core's compute loop, divided by its eight blocks (32 on the small build),
+and core 0's warm-up pass is printed beside it.
+For softmax it is each second row. A line gives cycles per block, for
+example ``profile   mul busy=512.0 raw=0.0 ...``. The classes are:
+
+.. list-table:: Cycle profile classes
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Line
+     - Classes
+   * - ``core``
+     - ``issue`` (an instruction left decode), ``fetch`` (no instruction
+       from the L0), ``operand`` (a source not ready, such as a load's
+       data), ``queue-full`` (a vector instruction held in write-back
+       because the four-entry issue queue is full), ``vector-result``
+       (waiting for a scalar result or a serialized vector instruction),
+       ``memory`` (the data port not granted, or a scalar access held
+       behind an overlapping vector one), ``wb-wait`` (a fence or another
+       write-back wait), ``other``, and ``gated`` (the core's clock was off).
+   * - ``sequencer``
+     - ``dispatch``, ``full-alu``, ``full-mul``, ``full-nlu``,
+       ``full-lsu`` (the instruction in decode waits for room in its pipe's
+       queue), ``sb-full`` (no free scoreboard entry), ``store-wait`` (a
+       memory instruction waits for the core's scalar stores), ``empty``
+       (the issue queue had nothing), and ``gated``.
+   * - ``alu``, ``mul``, ``nlu``, ``lsu``
+     - ``busy`` (a group issued, or for the load-store unit, at least one
+       lane request granted), ``raw``, ``waw``, ``war`` (the scoreboard
+       holds the group behind an older instruction), ``bank-rule`` (a
+       register-file read port or W1 slot is taken), ``tcdm`` (a lane
+       request waits for its bank), ``hold`` (a micro-op that waits on
+       something else, such as the load-store unit's responses or the ALU's
+       mask and scalar holds), and ``empty``.
+   * - ``tcdm``
+     - Lane requests waiting for a bank, counted per lane and cycle.
+
+With ``+profile_trace=HART,WINDOW`` the harness also prints the classes of
+every cycle of one window, where window ``w`` of a hart starts at its
+``w``-th read of ``mcycle``. ``+profile_trace=0,3`` gives the warm row of
+core 0 alone, and ``+profile_trace=1,2`` the compute loop of core 1.
 
 The vector programs run on every core of cluster 0 and of the last
 cluster at once, each core in its own 8 KiB of its cluster's shared
@@ -662,16 +781,297 @@ reference.
 
 The RTL is the only design the harness runs. Its own checkers (the AXI
 protocol and hold rules, the Q-channel handshake, the interrupt monitor and
-the watchdog) fire only when the RTL breaks a rule. Every row of the mutant
-table runs a unit test today, so no mutant yet shows these checkers
-catching a fault.
+the watchdog) fire only when the RTL breaks a rule. Four rows of the mutant
+table run a top-level test (see Mutants). ``M58`` and ``M59`` in the
+cluster's peripheral bus and data-port demultiplexer were caught by RTL
+assertions in ``traffic``, and ``M60`` and ``M61`` in the host registers
+by ``apb_registers``, whose check of two DMI window accesses in a row was
+added for ``M61``.
+
+Coverage
+--------
+
+Every Verilator model of ``make test`` is built with line, branch and
+cover-point coverage (``--coverage-line --coverage-user``), and every run
+writes its counts to a data file of its own under ``build/coverage/data``,
+in one folder per test target (``top-large``, ``top-small``, ``core``,
+``vector`` and so on). ``make coverage`` needs those test targets to have
+passed in the same make, merges the files with ``verilator_coverage``,
+applies the exclusions and checks the targets and the cover points with
+``dv/scripts/coverage_report.py``. ``make ci`` runs it as its own stage
+after the tests, so no model is built twice. With ``COVERAGE=0`` the models
+are built without coverage and ``make coverage`` fails.
+
+Verilator counts a line point for each block of statements (the body of a
+process, an ``if`` or ``else`` arm, a ``case`` item) and a branch point for
+each arm of an ``if`` and of a conditional operator. Continuous assignments
+carry no point, and the figures count points, not source lines. A point is
+hit when any instance of its code in any model hit it, so the unit
+testbenches and the top-level runs add up. A run that fails but ends
+normally (a known failure, for example) still writes its data, and it is
+merged like the others. Only the files under ``rtl/`` count, never the
+testbenches and harness.
+
+The target is 90% of the line points and 90% of the branch points, for
+every unit and in total. The closing line ``coverage: N passed, M failed``
+counts the line and the branch figure of every unit and of the total, every
+cover point with a goal, and every exclusion that no longer matches a
+point. ``build/coverage/summary.txt`` keeps the report,
+``build/coverage/misses.txt`` lists every point that was not hit with its
+unit, file and line, and ``build/coverage/annotated`` holds the sources
+annotated by ``verilator_coverage``, which is where a gap is read.
+
+Cost of the instrumentation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cost was measured on a few models built twice from one commit, with the
+compiler cache off, and on runs of their tests. The machine was shared with
+other work (load average 20 to 28 on 8 cores), so only the CPU figures
+(user plus system) mean anything.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Model and run
+     - Without coverage
+     - With coverage
+     - Increase
+   * - Top-level harness, small build, compile
+     - 694 s
+     - 1674 s
+     - 141%
+   * - ``tiles`` on it, one run
+     - 4.8 s
+     - 8.8 s
+     - 84%
+   * - ``softmax_random`` on it, one run
+     - 0.27 s
+     - 1.48 s
+     - 1.2 s
+   * - ``tb_tcdm``, both configurations, compile
+     - 222 s
+     - 247 s
+     - 11%
+   * - ``make test-tcdm``, six runs
+     - 10.0 s
+     - 15.8 s
+     - 58%
+   * - ``tb_core_csr``, compile
+     - 29.7 s
+     - 44.4 s
+     - 50%
+   * - ``make test-csr``, three runs
+     - 4.1 s
+     - 4.4 s
+     - 6%
+   * - ``tb_power``, compile
+     - 54 s
+     - 74 s
+     - 37%
+   * - ``make test-power``, three runs
+     - 3.0 s
+     - 4.9 s
+     - 65%
+
+A second build of every model without coverage would cost the whole
+compile again, which is more than the instrumentation adds, so the test
+models are built once, with coverage. The top-level harness pays the most
+because Verilator registers every point of a module in one cold function
+per module, and the small build's ``fm_cluster`` alone has about 10,800 of
+them in one function. That file took more than 8 minutes of CPU at
+``-O1`` and 15 s at ``-O0``, so the top-level build now compiles the
+model's cold code (construction, the first settle and this registration)
+at ``-O0``. The compile figures above are from ``-O1``, and the whole
+harness has not yet been timed with the change. The fixed
+second of ``softmax_random`` is the registration at start and the writing
+of the data file (about 590 KB per top-level run).
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is a row of ``dv/coverage/exclusions.tsv``: a file pattern,
+a line or line range, the kind of point (line, branch or all) and the
+reason. A gap is closed by a test. Only code that no port can reach is
+excluded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Files
+     - Lines
+     - Reason
+   * - ``rtl/*``
+     - between ```ifndef SYNTHESIS`` and its ```else`` or ```endif``
+     - Concurrent assertions and assumptions. Their points are the failure
+       actions, which run only when the RTL breaks a rule.
+   * - ``rtl/top/fm_top.sv``
+     - 92 to 103
+     - ``neighbor_of`` runs only at elaboration, for the ``NEIGHBOR``
+       parameter of each router port, so no run ever counts its points.
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below come from ``dv/scripts/coverage_report.py`` over the
+data of every unit test target of ``make test`` (power, csr, counters,
+tcdm, nlu, icache, ebp, dma, router, memtile, debug, vector and core) and
+the 65 top-level tests of the small build (``make test-top-small``), on
+seed 1. The large build's top-level tests had not been run with coverage
+when these figures were taken, so ``make coverage`` as a whole has not yet
+been run, and the cover points that only the large build reaches count as
+missed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 10
+
+   * - Unit
+     - Line points
+     - Branch points
+     - Excluded
+   * - Core
+     - 386 of 394 (98.0%)
+     - 454 of 470 (96.6%)
+     - 24
+   * - Vector sequencer
+     - 175 of 176 (99.4%)
+     - 228 of 234 (97.4%)
+     - 28
+   * - Vector lane
+     - 98 of 98 (100%)
+     - 108 of 108 (100%)
+     - 23
+   * - Non-linear unit
+     - 37 of 37 (100%)
+     - 94 of 94 (100%)
+     - 6
+   * - Vector load-store unit
+     - 104 of 104 (100%)
+     - 217 of 218 (99.5%)
+     - 46
+   * - Shared memory
+     - 44 of 53 (83.0%), missed
+     - 52 of 52 (100%)
+     - 20
+   * - Instruction cache
+     - 51 of 52 (98.1%)
+     - 70 of 70 (100%)
+     - 10
+   * - Event, barrier and power
+     - 35 of 36 (97.2%)
+     - 70 of 70 (100%)
+     - 22
+   * - DMA
+     - 75 of 75 (100%)
+     - 187 of 190 (98.4%)
+     - 15
+   * - Cluster and network interface
+     - 83 of 86 (96.5%)
+     - 123 of 130 (94.6%)
+     - 12
+   * - Mesh router
+     - 51 of 52 (98.1%)
+     - 41 of 46 (89.1%), missed
+     - 20
+   * - Memory tile
+     - 74 of 76 (97.4%)
+     - 156 of 166 (94.0%)
+     - 0
+   * - Debug
+     - 39 of 39 (100%)
+     - 81 of 82 (98.8%)
+     - 0
+   * - Top and host registers
+     - 26 of 26 (100%)
+     - 30 of 30 (100%)
+     - 14
+   * - Common
+     - 14 of 14 (100%)
+     - 26 of 26 (100%)
+     - 5
+   * - Total
+     - 1292 of 1318 (98.0%)
+     - 1937 of 1986 (97.5%)
+     - 245
+
+The two misses come mostly from one effect of the tool. Verilator places
+the counter of a statement that follows a ``return`` in a function where
+it never runs. In ``amo_apply`` of ``fm_tcdm_bank.sv`` every ``case``
+item is a ``return``, and its nine line points read zero, although the
+branch points of the conditional operators inside the same items are hit
+thousands of times. The five ``if (...) return`` branches of ``route_of``
+in ``fm_router.sv`` read zero in the same way. These points are not
+excluded, because the code runs. Written with one result variable and a
+single ``return``, the two functions would be counted.
+
+Of the cover points with a goal, 115 checks passed and 27 failed in that
+run. Every cover property was hit, the triple coincidence
+``cluster_release_with_dma_done_and_qreq`` once (in
+``qchannel_barrier_dma``). The misses are the AXI burst lengths 6, 7, 9,
+10 and 13 to 15 on writes and 3, 5 to 7, 9 to 11 and 13 to 15 on reads,
+which no small-build test issues, the Q-channel and interrupt points of
+clusters 2 and 3 and ``vector_dma_pending_polls_3``, which only the large
+build has, and ``q_deny_1``, since no small-build test denies a request of
+cluster 1.
 
 Cover points
-------------
+~~~~~~~~~~~~
 
-The harness appends counts to ``cover.txt`` in each build folder, one line
-per test and point. The goal is at least one hit per point over
-``test-top``, except where the table says otherwise.
+The cover points of the plan are either cover properties, which Verilator
+counts in the same data files, or counts of the top-level harness, where
+the event is only visible at the ports. ``dv/coverage/cover_points.tsv``
+lists every point with its goal (at least one hit unless the table says
+otherwise). A point that is missing from the data or below its goal fails
+``make coverage``, and so does a cover property that the list does not
+name. Points whose outcomes are all legal are marked ``recorded`` and only
+reported.
+
+The cover properties sit in ``dv/harness/fm_dv_cover_nlu.sv`` and
+``dv/harness/fm_dv_cover_cluster.sv``, which ``fm_dv_cover_bind.sv`` binds
+into every ``fm_nlu`` and ``fm_cluster`` of both top-level builds, and into
+the NLU of the NLU testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 62
+
+   * - Point
+     - Meaning
+   * - ``nlu_exp_at_maximum``
+     - A ``vexp`` element equal to its scalar, as for every element of a
+       softmax row whose elements all equal the maximum
+   * - ``nlu_rsqrt_zero_variance``, ``nlu_rsqrtmul_zero_variance``
+     - LayerNorm with zero variance, for ``vrsqrt`` and ``vrsqrtmul``
+   * - ``nlu_rsqrt_top_bit``, ``nlu_rsqrtmul_top_bit``
+     - A variance with its leading one in bit 31
+   * - ``nlu_gelu_at_minus_3``, ``nlu_gelu_at_minus_2_1``,
+       ``nlu_gelu_at_minus_0_75``, ``nlu_gelu_at_0``, ``nlu_gelu_at_0_5``,
+       ``nlu_gelu_at_3``
+     - A GELU input exactly at a breakpoint
+   * - ``nlu_gelu_most_negative``, ``nlu_gelu_most_positive``
+     - GELU of ``0x8000`` and ``0x7FFF``, the saturating ends of the Q3.12
+       input
+   * - ``cluster_lanes_on_one_bank``
+     - Every lane port of one core requesting the same bank in one cycle.
+       The point does not tell a strided access from an indexed one, but
+       the tests that reach it from the top level are the strided accesses
+       of ``vector_chain`` and ``mesh_bank`` and the 128-byte strides of the
+       random programs.
+   * - ``cluster_release_with_dma_done``, ``cluster_release_with_qreq``
+     - The last arrival at a barrier in the cycle of a DMA completion
+       event, and in the cycle in which QREQn is first seen low
+   * - ``cluster_release_with_dma_done_and_qreq``
+     - All three in one cycle
+   * - ``softmax_row_all_max`` (harness)
+     - A softmax row whose elements all equal the maximum, counted in
+       ``softmax_equal`` once the row has passed its checks
+
+The harness appends its counts to ``cover.txt`` in each build folder, one
+line per test and point, and ``make coverage`` reads the per-test files in
+``build/harness/top-*/cover``. Counts are added over tests and builds,
+except the ``_max`` points, which take the largest value.
 
 .. list-table::
    :header-rows: 1
@@ -697,28 +1097,35 @@ per test and point. The goal is at least one hit per point over
      - Block reset with AXI transactions in flight
    * - ``trap_cause_N``, ``trap_vstart_nonzero``, ``posted_store_interrupts``
      - Traps logged by the random programs, vector faults after the first
-       element, and failed posted stores
+       element, and failed posted stores. The goals are the causes that
+       the generator aims at: 2 (illegal instruction), 4 and 6 (misaligned
+       load and store), 5 (load access fault) and 11 (``ecall``).
+       Other causes are reported only.
    * - ``q_accept_C``, ``q_deny_C``, ``irq_rise_C``
-     - Q-channel accepts and denies and interrupt rises per cluster
+     - Q-channel accepts and denies and interrupt rises per cluster, for
+       every cluster of the large build
    * - ``vector_q_offset_NNN_accept``, ``vector_q_offset_NNN_deny``
      - Answer to a request NNN cycles after the doorbell in
-       ``qchannel_vector``
+       ``qchannel_vector`` (in ``cover.txt`` only, since both answers are
+       legal)
    * - ``vector_q_accept_after_drain``
      - Accepts that waited for queued vector work
    * - ``barrier_dma_arrival_N``
      - Arrival offsets around the DMA completion, counted from the first
-       offset inside the bracket (goal: one hit each from -1 to one past
-       the bracket)
+       offset inside the bracket. The test itself fails unless every offset
+       from -1 to one past the bracket is hit, and ``make coverage`` checks
+       -1, +0 and +1.
    * - ``barrier_dma_request_NN``
      - Request shifts swept across each bracketed arrival (goal: every
-       shift from 00 to 15 once per bracketed offset)
+       shift from 00 to 15)
    * - ``remote_access_qactive``
      - QACTIVE raised by remote accesses to a stopped cluster. The
        interface specification does not require it, so it is recorded only.
    * - ``vector_dma_pending_polls_C``
      - Status reads in ``vector_chain`` that found a DMA copy of cluster C
        still pending when core 0 waited for it, which shows that the DMA
-       writes overlapped the contention rounds
+       writes overlapped the contention rounds (goal for clusters 0, 1 and
+       3, the clusters that run the program in either build)
    * - ``order_read_after_write_response``
      - Reads of a racing word in ``mesh_order`` that the AXI bridge let
        through within 8 cycles of the write response to that word, so
@@ -775,12 +1182,14 @@ The open items are listed once, under Known issues in the README.
 Continuous integration
 ----------------------
 
-``make ci`` is the test command of the README and of ``.ci/run``. Its four
-stages (elab, lint, test and mutants) run in one make with ``-k`` on
-``JOBS`` job slots. The tests start first, because the top-level
-harnesses and their tests are the longest chain, and the mutants come last,
-so that the copies they compile find the unit models in the compiler cache. For every stage the run prints how long
-after the start it finished, and then the total. Every target prints a
+``make ci`` is the test command of the README and of ``.ci/run``. Its six
+stages (elab, lint, test, coverage, formal and mutants) run in one make with
+``-k`` on ``JOBS`` job slots. The tests start first, because the top-level
+harnesses and their tests are the longest chain. Coverage follows them,
+because it reads the data their runs wrote. The proofs fill the job slots
+while the long compiles run. The mutants come last, so that the copies they
+compile find the unit models in the compiler cache. For every stage the run
+prints how long after the start it finished, and then the total. Every target prints a
 closing line ``NAME: N passed, M failed``. The run ends with the sum of
 these lines, for example ``ci: 212 passed, 3 failed``, and a target that
 ends without its line counts as one failure. The exit status is non-zero
@@ -817,10 +1226,13 @@ to compile each file once and to keep both cores busy:
   (``build/harness/top-large/NAME.result``), so the tests of both builds
   run as parallel jobs. Each prints its result line, and an unexpected
   failure also prints the tail of its log.
-* Every mutant is a make target of its own and runs its test in a copy of
-  the tree with a recursive make. A mutant counts as killed only when its
+* Every mutant is a make target of its own and runs only its own test in
+  a copy of the tree with a recursive make. It starts once that test has
+  run on the unchanged RTL, so that the copy finds every file the fault
+  does not change in the cache. A mutant counts as killed only when its
   test ran and reported more failures than the known issues it lists. A
   build error or a time-out is reported as such and fails the run.
+* Every formal proof is a make job of its own.
 * ``test-vector`` takes known issues from the same list. A check of the
   vector testbench that names itself in its failure line, as in
   ``(check dot_memory_rate)``, is known when the list has a line
@@ -829,117 +1241,115 @@ to compile each file once and to keep both cores busy:
 Run time
 ~~~~~~~~
 
-The figures below were taken with ``taskset -c 0,1`` and ``JOBS=2`` on a
-machine with 8 cores that other work shared at the same time (load average
-20 to 40), so the wall times are several times what a machine of our own
-would give. The CPU time (user) is the better guide.
+Run times are given in CPU seconds (user and system), because the machine
+that measured them was shared with other work at a load of 25 to 30 on 8
+cores, which stretched wall times to two or three times the CPU time. Each
+recipe ran under a make ``SHELL`` wrapper that logged the CPU time of its
+children, so every model build, test, proof and mutant has a figure of its
+own. Model builds started from an empty compiler cache, as in
+``.ci/run`` on a clean checkout, unless the table says otherwise. On two
+free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
+time is about half the CPU time, because both job slots stay busy until
+the end, where the mutants and the top-level tests are many short jobs.
 
-.. list-table:: Before the rework, one target at a time
+.. list-table:: CPU time of ``make ci`` by stage
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 40 14 46
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make lint-large``
-     - 512 s
-     - 135 s
-     -
-   * - ``make lint-small``
-     - 77 s
-     - 24 s
-     -
-   * - ``make elab-small``
-     - 410 s
-     - 108 s
-     - run alone on one core
-   * - ``make elab-large``
-     - more than 49 min
-     - more than 10 min
-     - stopped in the check of the hierarchy
-   * - ``make test-icache``
-     - 51 s
-     - 41 s
-     -
-   * - ``make test-ebp``
-     - 121 s
-     - 52 s
-     -
-   * - ``make test-dma``
-     - 554 s
-     - 191 s
-     - simulation 0.3 s per seed
-   * - ``make test-core``
-     - 203 s
-     - 80 s
-     - simulation under 0.1 s per program
-   * - ``make test-csr``
-     - 60 s
-     - 25 s
-     -
-   * - ``make test-debug``
-     - 70 min
-     - 260 s
-     - 523 s of system time
+   * - Part
+     - CPU
+     - Source
+   * - elab (``elab-small``, ``elab-large``)
+     - 311 s
+     - measured (152 s and 159 s)
+   * - lint (both builds)
+     - 159 s
+     - earlier measurement (``lint-large`` 135 s, ``lint-small`` 24 s)
+   * - formal (9 proofs)
+     - 357 s
+     - measured, ``make -j2 formal``
+   * - test, unit bench builds other than the vector unit
+     - 1,407 s
+     - measured, from 14 s (``test-csr``) to 161 s (each of the two debug
+       benches)
+   * - test, vector unit bench builds
+     - 1,376 s
+     - measured (small 517 s, large 859 s)
+   * - test, top-level harness builds
+     - 2,834 s
+     - measured (small about 580 s, large 2,254 s, of which 280 s is
+       the Verilator run)
+   * - test, top-level tests
+     - about 690 s
+     - measured on the small build (190 s for 65 tests), estimated on the
+       large one (about 500 s for 70, since its first 23 tests took 79 s,
+       2.6 times their small-build figures)
+   * - test, reference model, programs and the unit test runs
+     - about 600 s
+     - estimated, the runs of the unit benches, ``test-refmodel`` and
+       ``test-nlu-accuracy`` were not measured in this run
+   * - mutants (58 rows)
+     - about 3,300 s
+     - estimated from the 16 new rows (20 to 87 s for the memory-tile
+       rows and 58 s for a top-level row, with a filled cache) and the
+       earlier figure of about 45 s for a core mutant
+   * - total
+     - about 11,000 s
+     - about 92 min on two free cores at these rates
 
-The other test targets and the mutants were not timed before the rework.
-Nearly all of the time above is the C++ compile of the models, and the
-simulations take seconds. Compiling the unit models at ``-O0`` was tried on
-``test-csr`` and made each of its seeds take 8.5 s of CPU instead of
-1.3 s. At ``-O1`` instead of Verilator's default ``-Os`` the DMA testbench
-compiled in 96 s of CPU instead of 200 s and ran as fast (0.22 s against
-0.21 s per seed), so every model compiles at ``-O1``. The top-level harness
-and the vector and shared-memory testbenches already passed ``-O1`` in
-their own flags, and the NLU testbench keeps ``-O2`` because its test runs
-every 16-bit input.
+CPU time itself grows on a loaded machine, where processes share caches
+and cores. The small harness took 370 s in an earlier and quieter
+measurement against about 580 s here. At that ratio the total is about
+7,000 s, or about 58 minutes on two free cores. Either way the run misses
+the aim of 30 minutes and is close to or above the limit of 60 minutes.
 
-.. list-table:: After the rework, targets timed so far
-   :header-rows: 1
-   :widths: 40 20 20 20
+The largest single item is the vector unit testbench. Verilator inlines
+its test sequences into one coroutine of 107,000 lines
+(``Vtb_vector_tb_vector__1.cpp``, 7.8 MB), which takes 396 s (small) and
+692 s (large) to compile at ``-O1``. Compiled at ``-O0`` the large one
+took 71 s, and a seed of the small build then ran in 2.4 s instead of
+1.3 s. The two compiles are also the longest single jobs of the run. The
+next largest are the large build's Verilator run (280 s in one job) and
+the compiles of the two harnesses.
 
-   * - Make target
-     - Wall
-     - User CPU
-     - Note
-   * - ``make test-top-small JOBS=1``
-     - 82 min
-     - 415 s
-     - 566 s of system time, 15 tests
-   * - ``make test-icache test-router test-nlu JOBS=2``
-     - 199 s
-     - 193 s
-     -
-   * - ``make ci CI_STAGES=mutants MUTANT_UNITS=ebp JOBS=2``
-     - 115 s
-     - 112 s
-     - three mutants, empty cache
+Every model compiles at ``-O1`` instead of Verilator's default ``-Os``.
+At ``-O1`` the DMA testbench compiled in 96 s instead of 200 s and ran as
+fast, while ``-O0`` made each seed of ``test-csr`` take 8.5 s instead of
+1.3 s, so ``-O0`` suits only code that runs little, such as the vector
+testbench's sequences.
 
-Checking only the flat design took ``make elab-small`` from 108 s to 65 s
-of CPU, but the check of each module finds undriven nets behind outputs that
-the flat design drops, so both checks stay on the small build.
+The following changes were made for the run time. No check was dropped.
 
-The whole ``make ci`` was first run on a clean checkout as ``.ci/run`` runs
-it, restricted to six cores (``taskset -c 2-7``, so ``JOBS`` = 6) while
-another Yosys job ran beside it. It took 23 min 26 s, and the large build's
-elaboration, one Yosys job of 23 min 24 s, set the time.
+* The formal proofs run as make jobs of their own and fill the job slots
+  while the long compiles run.
+* A mutant starts only after its test has run on the unchanged RTL, so its
+  copy finds the unit model in the compiler cache. Before, a mutant could
+  start while its unit's model was still compiling and compile it once
+  more. Two of the load-store mutants did so in the measurement run and
+  spent 1,261 s and 1,063 s instead of a few tens of seconds.
+* The rows of the cluster and host-register units run one top-level test
+  of the small build, which took 58 s of CPU for ``M61`` with a filled
+  cache, instead of both harnesses and every top-level test.
+* The mutant copies receive the programs, the reference model and the
+  random programs, which do not depend on the RTL.
 
-With the merged elaboration, the ``-O1`` compiles and the tests started
-first, ``make ci JOBS=2`` was run on a clean checkout restricted to two cores
-(``taskset -c 0,1``) while a six-core CI run and a synthesis job used the
-other cores. It took 67 min 17 s, so the limit of 30 minutes is missed. That
-run was made on the commit before the load-store unit's abort fix, where
-``random_errors_1`` on the large build ran to its watchdog of 2,500,000
-cycles and ``random_errors_2`` stopped on an assertion. The test stage
-counts most of the time. The top-level suite now holds 70 tests on the
-large build and 65 on the small one. Of the parts timed one by one, the
-small build's harness compiled in 370 s of CPU, a core mutant took about
-45 s of CPU (38 mutants run in CI), and the large build's tests of the
-earlier suite took from under 1 s to 34 s of CPU each.
+Three cuts lie outside the CI and mutant files and were left to the
+owners of those files:
 
-On the commit with the abort fix, ``.ci/run`` on six cores
-(``taskset -c 2-7``) took 26 min 19 s, and its only failures were the
-listed known issues.
+* Compiling the vector testbench's sequence file at ``-O0`` would save
+  about 950 s. The file cannot use the models' precompiled header at
+  another optimisation level, so its rule needs its own flags.
+* Six tests make up 58% of the small build's 190 s of top-level tests:
+  ``vector_ops``, ``random_errors_1``, ``random_1``, ``vector_memory``,
+  ``random_2`` and ``qchannel_barrier_dma``. Of the tests that mostly
+  wait, ``serial_store`` spends most of its 86,000 cycles on write
+  responses that the DRAM model delays by 200 to 250 cycles on purpose,
+  and ``qchannel_barrier_dma`` repeats its run 83 times. The large build
+  runs them two to six times slower.
+* A mutant's test builds every configuration its target covers, two for
+  the vector unit, the shared memory and the debug module. Running a
+  mutant on one configuration would halve those rows, but it would no
+  longer run the whole test the row names.
 
 Debug and counter tests
 -----------------------
@@ -1055,12 +1465,33 @@ so a count is neither lost nor doubled across the gated stretch.
        nonexistent hart, a command ignored while ``cmderr`` is set, and a
        command without transfer.
    * - ``debug_busy``
-     - A command followed back to back by a second command, a ``data0``
-       read and a ``data0`` write, on every hart. At least one must find
-       the command busy and set ``cmderr`` 1. A monitor bound to the debug
-       module's ports stamps every DMI request, register request and
-       answer, and the test reports how many cycles after the command's
-       DMI request the core answered and the next DMI request arrived.
+     - The completion bound of abstract commands and every debug error that
+       the ports can reach. On every hart, reads of GPRs and CSRs and writes
+       are each followed back to back (a setup cycle right after the
+       command's last access cycle) by an ``abstractcs`` read, a ``data0``
+       read, a second command, a ``data0`` write or a ``cmderr`` clear, and
+       each must find the command finished with its result in place. A
+       monitor bound to the debug module's ports stamps every DMI request
+       and the core's register request and answer. The command's DMI request
+       must come in the first access cycle of its APB write and the answer
+       at most 2 cycles after it, and commands that the debug module refuses
+       must not reach the core. Then ``cmderr`` 2 for a 64-bit access,
+       ``aarpostincrement``, ``postexec``, a quick access and a memory
+       access, no command while ``cmderr`` is set, 3 for a missing CSR (with
+       ``data0`` unchanged) and a write of ``mhartid``, and 4 for a command
+       right behind a resume request, a running hart, a nonexistent hart, a
+       hart held by ``ndmreset`` and a hart of a cluster stopped by its
+       Q-channel. On the system bus, ``sberror`` 2 for the stopped cluster,
+       an unmapped address, a missing shared-memory offset and an SLVERR
+       range, 3 for a misaligned address, 4 for a 16-bit access, and
+       ``sbbusyerror`` for an ``sbaddress0`` write and an ``sbdata0`` read
+       during a DRAM read and an ``sbdata0`` write during a DRAM write, with
+       the DRAM latency at 200 to 250 cycles. No access may start while
+       ``sberror`` or ``sbbusyerror`` is set. ``cmderr`` 1 and a hart that
+       becomes unavailable while it owes an answer cannot be reached from the
+       ports (Interface specification, Abstract commands), and the test
+       checks the bound that rules them out instead. The debug module's own
+       testbench reaches ``cmderr`` 1 with a slow hart model.
    * - ``debug_step``
      - One hart per cluster steps through ``debug_step_code``. ``dpc``
        moves by one instruction with cause 4, the stepped ``vse16.v`` is in
@@ -1148,8 +1579,9 @@ the router, the shared-memory crossbar and the event unit's barriers. Each
 proof wraps one unit in a small top in ``dv/formal`` whose assumptions stand
 for the unit's neighbours, and SymbiYosys proves the assertions of that top.
 Every property is an ``assert property`` of one expression, so that Yosys
-reads it. The simulation binds (``*_sva.sv``) state the credit, framing and
-gating rules again as concurrent SVA.
+reads it, and each one is stated again as a concurrent SVA that runs in
+Verilator (see Simulation counterparts below). Every proof runs in
+``make ci``.
 
 .. list-table::
    :header-rows: 1
@@ -1158,7 +1590,7 @@ gating rules again as concurrent SVA.
    * - Make target
      - What is proven
      - Method
-     - Run time
+     - CPU time
    * - ``formal-fm_power_qchannel``
      - Q-channel handshake of a four-core cluster against an AMBA-compliant
        controller: QACCEPTn and QDENY change only in answer to QREQn and
@@ -1171,15 +1603,16 @@ gating rules again as concurrent SVA.
        rule, a unit's enable is low out of reset only while the unit is idle
        with no request at its input, every enable is on through a reset
        until the clocks stop, and every enable is off while they are
-       stopped.
-     - PDR, unbounded
-     - 2 s
+       stopped. All of it at the drain limit of 4096 cycles.
+     - k-induction, depth 4
+     - 3 s
    * - ``formal-fm_power_qchannel_cover``
      - The same top reaches an accept, a release, a deny at once, a deny
        during the drain, a deny at the drain limit, one core gated and every
-       other unit gated, so the assumptions leave each outcome open.
+       other unit gated, so the assumptions leave each outcome open. The
+       drain limit is cut to 6 cycles here (see Limits).
      - cover, 24 cycles
-     - 6 s
+     - 5 s
    * - ``formal-fm_router_credit``
      - Credits of every input and output VC of the router at (1,1) of a
        3x3 mesh, with four-flit buffers as in the product, are conserved
@@ -1187,18 +1620,18 @@ gating rules again as concurrent SVA.
        closed router gate never meets a flit, a grant or a traversal and
        holds every control register.
      - k-induction, depth 2
-     - 19 s
+     - 22 s
    * - ``formal-fm_router_packet``
      - On the gated buffers, every flit on a watched output VC keeps its
        VC, packets start with a head flit and are not interleaved, and the
        body flits of a packet come from one input in arrival order.
      - k-induction, depth 3
-     - 71 s
+     - 90 s
    * - ``formal-fm_router_packet_cover``
      - A body flit leaves on the watched output VC while other flits wait
        in the buffers.
      - cover, 8 cycles
-     - 59 s
+     - 70 s
    * - ``formal-fm_tcdm_order``
      - Shared memory with three ports and two banks: one response per
        accepted request exactly two cycles later, one grant per bank, a
@@ -1210,21 +1643,67 @@ gating rules again as concurrent SVA.
      - Every read and AMO response to one symbolic word matches a model of
        that word.
      - k-induction, depth 8
-     - 78 s
+     - 141 s
    * - ``formal-fm_ebp_barrier``
      - A barrier releases exactly when its last participant arrives, sets
        the barrier event of every participant and no other, and wakes a
        waiting core within two cycles.
      - PDR, unbounded
-     - 12 s
+     - 22 s
    * - ``formal-fm_clock_gate_model``
      - The clock-gate model below loads flops behind two gates in series
        exactly when plain clock enables would.
      - PDR, unbounded
      - 1 s
 
-The run times are wall times of one ``make formal`` (251 s in all) on a
-machine with 8 cores that other work loaded to about 17 at the same time.
+The CPU times are user and system time from one run of
+``taskset -c 4,5 make -j2 formal``, which took 357 CPU seconds in all and
+7 min 28 s of wall time while other work loaded the 8-core machine to
+about 25. On two free cores it needs about 3 minutes, because the
+shared-memory data proof (141 s) and the router packet proof (90 s) run
+side by side.
+
+Simulation counterparts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each proven property is also a concurrent SVA, either in the RTL's own
+checks at the end of the module or in a bind file of ``dv/formal``. The
+table lists where each one runs in simulation. The binds are not part of
+the top-level harness, whose build they would lengthen.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - Proof
+     - Concurrent SVA
+     - Simulated in
+   * - ``fm_power_qchannel``
+     - The checks of ``fm_power.sv``, and ``fm_power_sva.sv`` for the
+       answer bound, the deny at once, the deny on a cause before the
+       drain and the release two cycles after QREQn
+     - ``make test-power`` (both), and the checks of ``fm_power.sv`` also
+       in ``make test-ebp`` and every top-level test
+   * - ``fm_router_credit``, ``fm_router_packet``
+     - ``fm_router_sva.sv``
+     - ``make test-router`` (one router and the mesh bench) and
+       ``make test-memtile``
+   * - ``fm_tcdm_order``, ``fm_tcdm_data``
+     - ``fm_tcdm_sva.sv``
+     - ``make test-tcdm``
+   * - ``fm_ebp_barrier``
+     - ``fm_ebp_sva.sv``
+     - ``make test-ebp``
+   * - ``fm_clock_gate_model``
+     - none, because it checks the proofs' clock-gate model rather than
+       the design
+     -
+
+Some assertions of the formal tops are lemmas that only help the
+induction: the router's order invariant and sequence stamps, the
+shared-memory data proof's records of the watched word, and the power
+proof's count lemmas below. They refer to the proof's own traffic or
+history registers and have no simulation counterpart.
 
 Clock gates in the proofs
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1266,25 +1745,300 @@ reachable state of the same top with the test enable free.
 Limits
 ~~~~~~
 
-The power controller is proven with a drain limit of 6 cycles instead of
-4096. The rules do not depend on the limit's value, and PDR needs about one
-frame per count (a run with 4096 was stopped at frame 544 after a minute).
+The power controller is proven at its real drain limit of 4096 cycles.
+PDR needs about one frame per count there (a run was stopped at frame 544
+after a minute), so the proof uses k-induction instead, with lemmas that
+tie the controller's state to the proof's history registers: the count is
+zero outside the drain, reset and exit states and stays below that state's
+limit, the cycles a request has waited equal the drain count plus one
+during the drain, the reset has run at least as long as the count in the
+reset state, and a drain or deny cause seen since the request matches the
+state. Every lemma is itself proven. With them the whole set is inductive
+at depth 4, and an off-by-one in the drain limit makes the induction fail.
+Only the cover run uses a drain limit of 6 cycles, so that a deny at the
+limit falls within its 24 cycles. A cover only shows that an outcome can
+be reached, and the limit's comparison is the same for both values.
+
 The shared memory is proven with three ports and two banks of sixteen
-words. The router's order invariant has no simulation counterpart, because
-it relies on the sequence stamps of the proof's own traffic.
+words.
 
 Running
 ~~~~~~~
 
-``make formal`` runs every ``.sby`` file in ``dv/formal`` one after another
-and prints ``NAME: PASS in N s`` or a failure line for each, then ``formal:
-N passed, M failed``. ``make formal-NAME`` runs one proof, and the logs are
-kept in ``build/formal``. A proof passes only when SymbiYosys reports PASS.
-A counterexample, an induction that does not close, a time-out
-(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it.
+``make formal`` runs every ``.sby`` file in ``dv/formal`` as a make job
+of its own, the longest first, and prints ``NAME: PASS in N s, M CPU s``
+or a failure line for each, then ``formal: N passed, M failed``.
+``make formal-NAME`` runs one proof, and the logs are kept in
+``build/formal``. A proof passes only when the last line of SymbiYosys is
+``DONE (PASS``. A counterexample, an induction that does not close (SBY
+reports UNKNOWN), a cover statement that is not reached, a time-out
+(``FORMAL_TIMEOUT``, 1800 s unless set) or a tool error fails it, and so
+does a proof that leaves no verdict. ``make ci`` runs ``make formal`` as
+one of its stages.
 
-``make formal`` is not part of ``make ci`` because of its run time, about 5
-minutes of one core on a loaded machine, most of it in the router packet
-proof and the shared-memory data proof. It should be run after any change
-to the power controller, the router, the shared memory, the event unit, the
-clock gate or the files in ``dv/formal``.
+Mutants
+-------
+
+A mutant is a one-line fault planted on purpose in a copy of the tree to
+check that a test notices it. These are deliberate test bugs. The RTL
+itself never carries one, and no switch in the product turns one on.
+
+``dv/scripts/mutants.py draw`` picks the lines. For each unit it lists the
+lines of logic in the unit's files that one of the fault operators applies
+to (comparisons, logic and arithmetic operators, bit constants and
+negations), outside the assertion blocks. It sorts them into control lines
+(conditions, states, handshakes, counters and credits, recognised by their
+names) and data lines, and picks the requested number of each with
+``shuf`` from a fixed random source. The operators are then tried in a
+shuffled order on the line, and the first one that changes it makes the
+fault. The script appends the new rows to ``dv/mutants/mutants.tsv``
+with the old text, the new text and the test that must catch it, so the
+table is never edited by hand. The rules for the table are:
+
+* The table is committed before any of its new rows is run.
+* A row leaves the table only when its mutant does not build or its line
+  is gone from the RTL.
+* Later draws only add rows.
+* At most two surviving mutants may be waived, each with its reason in
+  ``dv/mutants/waivers.tsv``.
+
+.. list-table:: Units and their tests
+   :header-rows: 1
+   :widths: 14 50 36
+
+   * - Unit
+     - RTL files
+     - Test
+   * - ``core``
+     - ``rtl/core``
+     - ``make test-core``
+   * - ``counters``
+     - the counter lines of ``fm_core_csr.sv``
+     - ``make test-counters``
+   * - ``icache``
+     - ``rtl/icache``
+     - ``make test-icache``
+   * - ``vector``
+     - ``rtl/vector/fm_v*``
+     - ``make test-vector``
+   * - ``vlsu``
+     - ``rtl/vector/fm_vlsu*``
+     - ``make test-vector``
+   * - ``nlu``
+     - ``rtl/vector/fm_nlu*``
+     - ``make test-nlu``
+   * - ``tcdm``
+     - ``rtl/cluster/fm_tcdm*``
+     - ``make test-tcdm``
+   * - ``dma``
+     - ``rtl/cluster/fm_dma*``
+     - ``make test-dma``
+   * - ``ebp``
+     - ``rtl/cluster/fm_ebp*``
+     - ``make test-ebp``
+   * - ``power``
+     - ``fm_power.sv``, ``fm_clock_gate.sv``
+     - ``make test-power``
+   * - ``router``
+     - ``rtl/mesh/fm_router*``
+     - ``make test-router``
+   * - ``link``
+     - ``rtl/mesh/fm_link*``
+     - ``make test-memtile``
+   * - ``ni``
+     - ``rtl/cluster/fm_ni*``
+     - ``make test-memtile``
+   * - ``memtile``
+     - ``rtl/memtile``
+     - ``make test-memtile``
+   * - ``l2``
+     - ``fm_l2.sv``, ``fm_packet_mux.sv``
+     - ``make test-memtile``
+   * - ``axi``
+     - ``fm_axi_bridge.sv``
+     - ``make test-memtile``
+   * - ``common``
+     - ``fm_fifo.sv``, ``fm_rr_arbiter.sv``
+     - ``make test-memtile``
+   * - ``cluster``
+     - ``fm_cluster_periph.sv``, ``fm_cluster_demux.sv``
+     - top-level ``traffic`` on the small build
+   * - ``apb``
+     - ``fm_apb_regs.sv``
+     - top-level ``apb_registers`` on the small build
+   * - ``debug``
+     - ``rtl/top/fm_debug*``
+     - ``make test-debug``
+
+Units overlap where a unit was added to reach files that no earlier draw
+had hit (``vector`` and ``vlsu``, ``memtile`` and ``l2`` or ``axi``), and a
+line is never drawn twice. ``fm_cluster.sv``, ``fm_top.sv``, the packages
+and the RAM models have no unit, because they hold wiring, types and
+behavioural models of macros.
+
+``make mutants`` runs every row of the units in ``MUTANT_UNITS`` as a make
+job of its own. A job starts once the row's test has run on the unchanged
+RTL, so that its copy finds every file the fault does not change in the
+compiler cache. It copies the tree without ``build`` and ``.git``,
+applies the row (following the old text if edits above it moved the line)
+and lints the copy with Verilator. It then copies the programs and the
+reference model, which do not depend on the RTL, and runs only the row's
+test in the copy with a recursive make. A test written
+``test-top-small:traffic`` runs the one top-level test ``traffic`` of
+that build. Each job prints one verdict, and ``make mutants`` ends with
+``mutants: N passed, M failed``. Only these verdicts pass:
+
+* killed: the test ran and counted more failures than the known issues
+  it lists;
+* survived and waived.
+
+A mutant that survives without a waiver, does not build, whose line is
+gone, whose test ends without its closing line or that runs past 2400 s
+of wall time (the test's own watchdog is a kill, the wall clock is not)
+fails the run. A survivor gets a new test, or ``eqy`` or ``mcy`` proves it
+equivalent, before it can pass.
+
+The one waiver is ``M18``, which sets the default of write-back's
+register-file enable. Every write-back path sets the enable itself, traps
+and halts clear it, and the remaining case is an interrupt bubble whose
+control word is zero, so the write goes to ``x0`` and no architectural
+state changes.
+
+The 16 rows drawn for the load-store unit, the network interface, the
+links, the L2, the AXI bridge, the common blocks, the cluster peripherals
+and the host registers (``M46`` to ``M61``) were run with
+``make mutants MUTANT_UNITS="cluster apb vlsu ni link l2 axi common"``.
+Fifteen are killed. ``M61`` survived at first, because ``apb_registers``
+made no DMI access, and it is killed since that test reads ``data0`` back
+through two DMI accesses in a row. ``M47`` survives. It sets the reset
+value of the load-store generator's copy of the privilege mode
+(``priv_user_r``) to user mode. The copy follows ``i_priv_user`` from the
+first clock edge after reset, and an access reaches the PMP check only
+several enabled edges after it enters the unit, so the mutant looks
+equivalent. ``eqy`` matches the register in both netlists and cuts it,
+so it cannot see a reset value, and no sequential proof from reset has been
+written. ``M47`` is therefore the second waiver, with the reason in
+``dv/mutants/waivers.tsv``: the stage registers in front of the element
+checks are reset to empty, so no access reads the copy before it has been
+loaded.
+
+Layout and netlist checks
+-------------------------
+
+A release also passes ``make pnr`` and ``make gls``. Both run outside
+``make ci``, because a layout takes about an hour per unit and the netlist
+checks need a synthesis of the whole small build.
+
+Layout
+~~~~~~
+
+``make pnr`` takes every unit of ``PNR_UNITS`` in ``mk/syn.mk`` through the
+stock OpenROAD flow on ASAP7, one unit at a time, from ``syn/config.mk`` and
+``syn/fm.sdc``. ``make pnr PNR_TOP=fm_router`` (or ``make pnr-router``)
+lays out one unit. Units are laid out whole. The memory tile (42,133 cells
+before placement) and the DMA (45,867) are the only ones past 40,000 cells,
+and most of their area is macros, so they are not cut down. The shared
+memory, the cores, the vector units and the clusters are not laid out.
+
+After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
+its extracted parasitics and writes ``fm_signoff.rpt`` next to the flow's
+reports. The run passes only when all of the following hold:
+
+* no negative setup or hold slack at the slow (``WC``) and the fast
+  (``BC``) corner in any path group, with propagated clocks, and every
+  counted check finds register-to-register paths;
+* every signal net with two or more pins has wiring;
+* the router's last DRC report (``5_route_drc.rpt``) lists no violation.
+
+The script stops with an error, which fails the run, when the parasitics or
+the DRC report are missing or when the DRC report has a line it cannot
+read. It also adds up the hold buffers that the flow's repairs after clock
+tree synthesis and after global routing report in their logs, and it fails
+when either log has no result from its hold repair. The report ends with
+``verdict: PASS`` or ``verdict: FAIL``, and ``make pnr`` prints the summary
+from the line ``summary`` on.
+
+The SDC gives every data port a minimum and a maximum delay. Until clock
+tree synthesis both sides of a port see an ideal clock. After it, our own
+registers see the propagated tree, while the input minimum delay (46 ps)
+still counts from the latency-free clock edge at the port. Every input
+then shows a hold violation of about one insertion delay. In the router
+that is 543 ps at the slow corner, through the block's clock gate, the
+tree and a buffer entry's own gate, so the first input misses hold by
+461.1 ps at the slow corner and 243.0 ps at the fast one. The flow's
+repair then inserts hold buffers on each of the 11,408 failing endpoints
+until it reaches its limit of a fifth of the cells (7,125 buffers, with
+416.9 ps still missing) and stops the layout with RSZ-0060. This has to be
+fixed in the SDC, which must place the input minimum delays on the launch
+edge of a neighbour in the same tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area
+     - Worst setup, slow and fast corner
+     - Worst hold, slow and fast corner
+     - Result
+   * - ``fm_rr_arbiter``
+     - 49
+     - 6 um²
+     - +1300.9 ps, +1406.7 ps
+     - +40.9 ps, +43.9 ps
+     - passes, no hold buffers (``make pnr PNR_TOP=fm_rr_arbiter``)
+   * - ``fm_router``
+     - 30,511 before placement
+     - 6,636 um² after placement
+     - +776.8 ps, +1272.0 ps after clock tree synthesis
+     - -461.1 ps, -243.0 ps after clock tree synthesis
+     - stops in clock tree synthesis (``make pnr PNR_TOP=fm_router``)
+   * - ``fm_memtile``
+     - 42,133 and 68 macros before placement
+     - 223,498 um², 217,890 of them macros
+     - not reached
+     - not reached
+     - stopped in macro placement after 26 minutes
+   * - ``fm_dma``
+     - 45,867 and 4 macros before placement
+     - not run
+     - not run
+     - not run
+     - not run
+
+The slack figures of the router after clock tree synthesis use placement
+parasitics and were taken in a separate OpenROAD session on the flow's
+placed block, because the flow stops before it writes its own.
+
+Netlist checks
+~~~~~~~~~~~~~~
+
+``make gls`` checks the synthesized netlist of the small build
+(``GLS_TOP=fm_top``, ``GLS_PARAMS="SMALL 1"`` unless set). It runs only
+the flow's synthesis step (``make gls-netlist``) and then two checks:
+
+* ``make gls-reset`` simulates the netlist in Icarus with the platform's
+  cell models and our own models of the fakeram macros
+  (``syn/gls/fm_macro_models.sv``). Every flop, latch and macro starts
+  unknown, every payload input is held unknown while the valid and select
+  inputs are held low, and ``syn/gls/tb_top_reset.sv`` asserts the reset
+  for 16 cycles. It then fails on any unknown value of a
+  control output (APB ready, every AXI valid and ready, the Q-channel
+  outputs and the interrupts) in any of the 256 cycles after the reset.
+* ``make gls-top`` runs one top-level test (``GLS_TEST``, ``tiles`` unless
+  set) of the C++ harness on the netlist in Verilator. Yosys gives every
+  cell the logic of its Liberty function and flattens the netlist first,
+  and the clock gate, whose Liberty view has no function, comes from
+  ``syn/gls/fm_icg_model.sv``. The commit monitors need the RTL hierarchy,
+  so the test compares end states (as with ``TOP_TRACE=0``).
+
+Another top can be given, for example ``make gls-reset GLS_TOP=fm_router``,
+which uses ``syn/gls/tb_router_reset.sv``. The router's netlist (30,511
+cells) passes it, and Icarus takes under a minute.
+
+The small build synthesizes to 1,530,242 cells (2.8e5 um²) in 1 h 55 min,
+77% of it in ABC, with a peak of 1.5 GB. Icarus could not elaborate that
+netlist on a machine shared with other jobs. With the platform's cell
+models it had taken 13.4 GB after two minutes, and 12.6 GB with cells
+written from their Liberty functions, and both runs were stopped there.
+So neither ``gls-reset`` nor ``gls-top`` has run on the whole small build.
