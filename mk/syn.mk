@@ -23,7 +23,7 @@ syn_hierarchical_fm_cluster := 1
 # and name pattern pairs, nested units first
 syn_unit = $(1) (^|[/.])u_$(1)[/.]
 syn_units_fm_top := $(foreach unit,memtile router debug apb_regs,$(call syn_unit,$(unit))) \
-	cluster (^|[/.])u_cluster\M
+	cluster (^|[/.])u_cluster(?![_a-z0-9])
 syn_units_fm_cluster := $(foreach unit,dma core vector tcdm icache ni ebp periph,$(call syn_unit,$(unit)))
 syn_units_fm_vector := lane_nlu u_lane[/.]u_nlu[/.] lane_mul u_lane[/.]u_mul[/.] lane u_lane[/.] \
 	scoreboard u_scoreboard[/.] seq ^u_seq[/.] alu ^u_alu[/.] mul ^u_mul[/.] nlu ^u_nlu[/.] \
