@@ -360,7 +360,7 @@ list in the README repeats every row that is not yet covered.
        the same way.
      - serious
      - Every unit reset register runs on the ungated clock, and the power
-       controller sees the AND of the unit registers as its cluster reset,
+       controller sees the AND of the unit resets as its cluster reset,
        so it forces the enables until the last unit register is released
        and counts the reset cycles of a stop from them. ``fm_cluster``
        asserts that each unit register equals the cluster register one
@@ -370,7 +370,8 @@ list in the README repeats every row that is not yet covered.
        restart and after back-to-back ``ndmreset`` writes, each followed by
        a system bus write and read of its shared memory and ``dmstatus`` of
        every hart
-     - see the README for the run
+     - passes on both builds (``make test-top-small`` and
+       ``make test-top-large``)
    * - R-11
      - ``ndmreset`` of two cycles with a remote load out. If the NI's
        cluster side took its reset from a unit register, its epoch would
@@ -388,8 +389,8 @@ list in the README repeats every row that is not yet covered.
        ``reset_ndmreset_traffic`` with the assertion on. The host cannot
        make ``ndmreset`` shorter than three cycles, and there is no
        cluster-level testbench to drive one or two.
-     - see the README for the run. The one- and two-cycle cases are not
-       tested.
+     - passes on both builds, with the assertion on. The one- and
+       two-cycle cases are not tested.
    * - R-12
      - If the APB block took its reset from a register of its own, an
        access phase in the first cycle of the block reset could complete,
@@ -400,9 +401,9 @@ list in the README repeats every row that is not yet covered.
        keep taking ``i_rst_n`` directly, so ``o_pready`` stays low from the
        first cycle of the block reset.
      - top ``block_reset`` (PREADY low from the second cycle of the reset
-       to its end, an APB access in the first cycle after it). The first
-       cycle of the reset is not probed.
-     - see the README for the run
+       to its end, an APB access in the first cycle after it)
+     - passes on both builds. The first cycle of the reset is not
+       probed.
    * - R-13
      - ``sw a1, 0(a0)`` to the local shared memory retires at write-back
        while it still waits in the core's request queue. If the port holds
