@@ -33,7 +33,10 @@ written in SystemVerilog.
   32 KiB per cluster and 128 KiB of L2 on a 1x2 mesh.
 - Scalar core: RV32IMAC, Zicsr, Zifencei, machine and user modes, four PMP
   regions, five stages, 64-entry branch history table, precise traps, WFI,
-  external debug, a four-entry vector issue queue.
+  external debug, a four-entry vector issue queue. Data accesses are
+  checked in the memory stage and leave the core from a two-entry request
+  queue, so no core's pipeline waits on another port's arbitration in the
+  same cycle.
 - Vector unit: an RVV integer subset at SEW 8, 16 and 32 with LMUL 1 to 8,
   masks and vstart, widening sum reductions, custom 4xINT8 dot products and
   requantize, chaining between pipes at element-group granularity, and two
@@ -49,6 +52,8 @@ written in SystemVerilog.
   Inside each vector unit the lane pipes (ALU, multiply, NLU), the
   register-file banks, the multiply and NLU controllers and the load-store
   unit have gates of their own.
+- Synchronous, active-low resets, with a reset register of its own for
+  every unit of a cluster.
 - Mesh routers with two virtual networks of two VCs each, and an AXI4 bridge
   with 16 read and 16 write IDs, a reorder buffer and same-address ordering.
 
@@ -70,14 +75,19 @@ latches, loops, undriven and multiply driven nets, and the small build also
 flattened), `make lint` (Verilator `-Wall` and slang on both builds),
 `make test` (every unit and top-level test, with assertions on and random
 initial state, the top-level tests compared with the reference model commit
-by commit) and `make mutants` (the mutant table in `dv/mutants/`) in one make
-on `JOBS` job slots. It prints when each stage finished and ends with
+by commit), `make coverage` (line, branch and cover-point coverage merged
+from the runs of `make test`), `make formal` (the SymbiYosys proofs in
+`dv/formal`) and `make mutants` (the mutant table in `dv/mutants/`) in one
+make on `JOBS` job slots. It prints when each stage finished and ends with
 `ci: N passed, M failed`. `.ci/run` installs the packages it needs first,
 ccache among them. Other targets: `make model` (Murphi models, needs the
-`rumur` package), `make formal` (SymbiYosys, about 5 CPU-minutes, outside
-CI because of its run time), `make gating-bits` (regenerates the flop-bit
-table of the clock gates after a change to cluster RTL, about 6 CPU-minutes),
-`make synth` and `make pnr` (OpenROAD flow in `$FLOW_HOME`).
+`rumur` package), `make gating-bits` (regenerates the flop-bit table of the
+clock gates after a change to cluster RTL, about 6 CPU-minutes), and the
+OpenROAD flow in `$FLOW_HOME`: `make synth` (synthesis and timing before
+placement), `make pnr` (layout of each unit to a routed block with sign-off
+checks) and `make gls` (the synthesized small build from an all-X start in
+Icarus, and one top-level test on the netlist). `make model`, `make synth`,
+`make pnr` and `make gls` run outside CI.
 
 Tools: Verilator 5, slang, Yosys with the slang front end, SymbiYosys,
 gcc-riscv64-unknown-elf, Python 3 with NumPy and SciPy. Spike is not served by
@@ -89,35 +99,44 @@ instead.
 ## Measured results
 
 All figures are from the large build unless a row says otherwise, at the
-clock target of 400 MHz (2500 ps) where timing is concerned. Targets come from
-the customer's requirements.
+clock target of 400 MHz (2500 ps) where timing is concerned. The targets are
+those of the specification.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
 | Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 232 cycles (small build: 477) | `make test-vector` |
-| Softmax, same row at the top level, second row of a run (code warm in the instruction cache, row already in shared memory) | 256 cycles | 253 cycles on the CI seed 1, missed on seeds 2 and 3 (322 and 387); first row of the run, cold: 296; small build: 601 | `make test-top` (`softmax_target`, `softmax_random`) |
+| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 253 cycles on every core in both cases, on seeds 1 to 5 (first row of a pair: 253 to 522 cycles, depending on the seed's instruction-cache refills; small build: 600) | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
-| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop | 75% of peak | 11.43 MAC per cycle per core, 71.4%, missed (whole kernel with DMA: 8.67, 54.2%; small build: 6.28 of 8, 78.5%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 208,743 flop bits (small build: 92.5% of 80,625) | `make test-top` (`gating_barrier`) |
-| Last barrier arrival to first issue on every core | 8 cycles | 4 cycles (small build: 4) | `make test-top` (`barrier_release`) |
+| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.03 MAC per cycle per core, 87.7%, on seeds 1 to 3 (whole kernel with its DMA: 52.6%, 50.1% and 39.8%; small build: 7.10 of 8, 88.8%) | `make test-top` (`gemm_target`, `gemm`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 209,809 flop bits (small build: 92.5% of 81,161) | `make test-top` (`gating_barrier`) |
+| Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
+| Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
+| Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
-| `make ci` on two cores | 30 minutes | 67 min 17 s, missed (`taskset -c 0,1`, `JOBS=2`, on the commit before the last load-store fix, with one test running to its watchdog) | `make ci` |
+| `make ci` | 30 minutes on two cores, 60 at most | 51 min 05 s on eight job slots from a clean clone with an empty compiler cache, using 237 CPU-minutes, so about two hours on two cores, missed (the two-core run itself was not made) | `make ci` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 44,677 cells, worst +307.6 ps slow corner, +937.0 ps fast corner | `make synth SYN_TOP=fm_core` |
+| `fm_core` before placement | no negative slack | 45,818 cells, worst +521.1 ps slow corner, +1039.0 ps fast corner | `make synth SYN_TOP=fm_core` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 391,128 cells, worst +304.9 ps slow corner, +1311.3 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
-| `fm_tcdm` before placement | no negative slack | 126,788 cells and 128 macros, worst +322.1 ps slow corner, +950.4 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
-| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,053,388 cells and 134 macros, worst -1771.9 ps slow corner (from the block reset; -797.6 ps with the reset paths left out), +231.9 ps fast corner, missed | `make synth SYN_TOP=fm_cluster` |
-| Formal proofs: Q-channel and clock-gate rule of `fm_power`, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
+| `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | with the unit reset registers but before the core's registered data request: 2,051,534 cells and 134 macros, worst -902.3 ps slow corner, +852.5 ps fast corner, missed; no reset net among the worst paths (worst from a reset register -39.0 ps, from `i_rst_n` +1822.4 ps) | `make synth SYN_TOP=fm_cluster` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 176,986 cells and 72 macros flat beside four cluster models, worst +609.8 ps slow corner, +1308.1 ps fast corner (with the cluster model of the run above) | `make synth SYN_TOP=fm_top` |
+| `fm_rr_arbiter` layout | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 49 cells, 6 um2, setup +1300.9 / +1406.7 ps, hold +40.9 / +43.9 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_rr_arbiter` |
+| `fm_router` layout | same | stops in clock tree synthesis on input hold, -461.1 ps slow and -243.0 ps fast after 7,125 hold buffers (setup +776.8 / +1272.0 ps), 30,511 cells, 6,636 um2, missed | `make pnr PNR_TOP=fm_router` |
+| `fm_memtile` and `fm_dma` layouts | same | not completed (memory tile stopped in macro placement after 26 minutes, DMA not started) | `make pnr` |
+| Small-build netlist from an all-X start leaves reset with every control output known, and passes one top-level test | pass | not run: the netlist has 1,530,242 cells and Icarus passed 13 GB while reading it (the router's netlist passes the reset check) | `make gls` |
+| Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
+| RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.9% of line points and 98.0% of branch points in total, every unit at 96.6% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
+| Test-plan cover points | every point hit | 120 of 142 checks met; the 22 missed are listed in `dv/tests/known_failures.txt` | `make coverage` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
@@ -130,13 +149,25 @@ with the worst data path once the paths from the reset are set aside. A run
 with the hierarchy kept (`SYN_HIERARCHICAL=1`, the default for `fm_cluster`
 and `fm_top`) first merges the front end's identical per-instance modules, so
 each distinct unit is synthesized once, and reports cells and worst setup
-slack per submodule. Layout (`make pnr`) has been completed only for a small
-arbiter so far.
+slack per submodule. The whole design is timed with each cluster read as
+the Liberty timing model and LEF abstract that `make synth SYN_TOP=fm_cluster`
+writes at the end of its run (OpenSTA's `write_timing_model`, both corners,
+unplaced netlist), and with the routers, the memory tile, the APB block and
+the debug module flat. Every path between units is timed there, and the
+paths inside a cluster are the `fm_cluster` run's. The run checks that each
+cluster instance carries the model's parameters and that the RTL still
+matches the digest taken when the model's run started.
+
+`make pnr` lays out each unit whole (`PNR_UNITS` in `mk/syn.mk`) and fails
+on a missing or unparsable report. Only a small arbiter (`fm_rr_arbiter`,
+49 cells) has passed it so far, and every real unit stops in clock tree
+synthesis on input hold (see the known issues).
 
 ## Known issues
 
 Work may land with the items below. A release has none of them. Failing
-top-level tests are listed in `dv/tests/known_failures.txt`.
+top-level tests and missed coverage checks are listed in
+`dv/tests/known_failures.txt`.
 
 - Lockstep comparison reports a store seen only in the RTL once its hart has
   committed again and 20,000 cycles have passed, because a serialized vector
@@ -144,61 +175,68 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   made after a hart's last commit, or in the last 20,000 cycles of a test, is
   therefore not reported by lockstep. The end-state comparison of the result
   region still covers it.
-- The top-level softmax meets the 256-cycle target on a warm row only on
-  the CI seed (253 cycles at seed 1, `softmax_target`). Seeds 2 and 3 take
-  322 and 387 cycles, so the target is missed after two attempts (309 and
-  258 cycles before).
-- The GEMM compute loop reaches 71.4% of peak against 75% (`gemm_target`),
-  after two attempts. The B loads, requantize, packing and accumulator
-  clearing of each block do not fully overlap its 512 cycles of dot products.
-- The reference model starts shared memory at zero, while the shared-memory
-  SRAMs keep their power-up contents, which the specification leaves
-  undefined. A program that reads shared memory it never wrote therefore
-  fails as a plain data mismatch, and the harness does not name such reads.
+- The harness names a read of never-written shared memory (address, hart,
+  pc and cycle) only in tests that run the reference model. Self-checked
+  tests (power, Q-channel and most debug tests) and the L2 are not covered.
 - Beside a 16-bit NLU stream, ALU and multiply instructions issue only every
   other cycle (16 of 32 cycles lost for sixteen LMUL 1 instructions), because
   each 16-bit NLU group writes one register-file bank in two consecutive
   cycles. The bank rules allow this, and no target depends on it.
-- `debug_busy` fails on both builds. Measured at the debug module's ports,
-  the core answers an abstract command 2 cycles after the command's DMI
-  request, and the next DMI request arrives 3 cycles after it (a setup and
-  two access cycles, the shortest APB allows), so no APB access can find a
-  command busy. The debug module's own testbench checks `cmderr` 1 with a
-  slow hart.
-- `fm_cluster` misses 400 MHz before placement after two attempts (the
-  second took the load-store unit's context from a register and the
-  cluster number from a register). Its worst slow-corner slack is
-  -1771.9 ps (-2297.7 ps in the first attempt), and 6,283 endpoints stay
-  negative with the reset paths left out. Two kinds of path fail. The
-  cluster reset is one register ANDed with the block reset, so it drives
-  every unit's reset logic, and the unplaced netlist buffers that net as
-  long chains. A register of its own per unit would fix it, at the cost
-  of entering reset one cycle later. The worst data path (-797.6 ps) runs
-  from one core's memory stage through its PMP and region check, the
-  shared memory's combinational arbitration, and another core's grant into
-  its stall and fetch buffer. Each unit meets its own port budget, but the
-  budgets do not add up across this request-and-grant handshake. A data
-  request that leaves a register after the PMP check, or a grant that does
-  not reach the stall in the same cycle, would fix it.
-- The whole design (`make synth SYN_TOP=fm_top`) has not been timed.
-  Timing one cluster's 2.05 million cells takes about 10 GB in OpenROAD, so
-  the four clusters of the large build do not fit a 24 GB machine.
-  `fm_cluster`, `fm_memtile` and `fm_router` are timed separately instead.
-  No synthesized netlist has run a top-level test.
-- Input hold is left to the flow's repair after clock tree synthesis, which
-  has not been run on the real units. Before it, `fm_memtile` shows -4.0 ps
-  of hold into its reorder-buffer macro (the 46 ps minimum input delay, the
-  fastest clock-to-q of the flop the flow maps to, against the macro's
-  50 ps hold). After clock tree synthesis the input delays stay on the
-  latency-free port edge, so input hold repair will pad about one insertion
-  delay more than needed.
+- Softmax's two LMUL 8 loads take 48 cycles for 32 cycles of bank requests,
+  because the load-store unit pauses one cycle in five and four cycles
+  between the two loads. The softmax target is met with 3 cycles to spare,
+  so a small change in core or vector timing can push it over.
+- `fm_cluster` has not yet been timed with the core's registered data
+  request. The last run, with the unit reset registers and the old core,
+  misses 400 MHz at -902.3 ps before placement (6,843 negative endpoints),
+  on the path from one core's memory stage through its PMP check and the
+  shared memory's arbitration into another core's stall, which the request
+  queue takes apart. The reset nets no longer fail. `fm_vector` has not
+  been timed again since its last row.
+- `fm_top` was timed with the cluster model of that older run, and must be
+  timed again once `fm_cluster` has been run on the current RTL.
+- Every unit layout so far stops in clock tree synthesis on input hold. The
+  input minimum delay of the SDC counts from the clock edge at the port,
+  while our registers see the propagated tree (543 ps of insertion delay in
+  the router), so the router shows -461.1 ps of hold and the flow's repair
+  stops at its buffer limit. A minimum delay taken from a neighbouring
+  register's launch edge in the same tree would model the block correctly,
+  and is a change to the constraints that has not been made. The memory
+  tile's macro placement did not finish (68 macros at 40% utilization give a
+  751 um die with 2% standard-cell fill), and `fm_dma`, `fm_icache`, the
+  event unit, `fm_core`, `fm_tcdm` and the vector unit have not been laid
+  out.
+- The netlist checks have not run on the whole small build. Its 1,530,242
+  cells took Icarus past 13 GB before it finished reading them, so neither
+  the all-X reset check nor the top-level test on the netlist has run. The
+  router's netlist passes the reset check.
+- One- and two-cycle `ndmreset` at a cluster's port (design review R-11) is
+  checked only by an assertion, because the host cannot make `ndmreset`
+  shorter than three cycles and there is no cluster-level testbench. The
+  first cycle of a block reset is not probed at the APB port (R-12).
+- `reset_skew` checks the outcome of an access in the skew cycles as one of
+  the answers the specification allows (an error or a served access, a
+  refused or a completed command), because the specification does not give
+  the cycle at which the top's ports switch, which depends on mesh latency.
+- The formal and unit models of the power controller still model the single
+  cluster reset register, not the unit reset registers one cycle behind it.
 - Inside the vector unit the ALU controller with the mask unit and the
   reduction tree, the sequencer and the bank arbiter stay on the vector
   unit's clock, and the load-store unit is gated as a whole rather than per
   lane.
-- `make formal` and coverage are not part of CI, because of their run time.
-  The Q-channel proof of `fm_power` uses a drain limit of 6 cycles instead of
-  4096, and the shared-memory proofs keep three ports and two banks.
+- The shared-memory proofs keep three ports and two banks.
+- 22 of the 142 cover-point checks are missed and listed in
+  `dv/tests/known_failures.txt`: the requirements' corner case of the last
+  barrier arrival in the cycle of a DMA completion and a Q-channel request
+  (with its two partial points), which `qchannel_barrier_dma` no longer
+  lines up since the core's data request gained a register, AXI bursts of
+  several lengths that no test issues, and Q-channel requests of cluster 2
+  on the large build.
+- `make ci` uses 237 CPU-minutes, so it needs about two hours on a
+  two-core machine against the 30-minute aim and the 60-minute limit. The
+  coverage instrumentation of the top-level models, the two top-level
+  harness builds and the 58 mutant copies take most of it. The share of
+  each stage was estimated from separate runs and not measured in one run.
 - The gating table `syn/fm_gating_bits.tsv` must be regenerated with
   `make gating-bits` after any change to cluster RTL, which
   `test-gating-table` enforces.
@@ -206,11 +244,5 @@ top-level tests are listed in `dv/tests/known_failures.txt`.
   because a cluster is held after every `ndmreset` until every earlier
   response has returned. `reset_epoch` and `reset_epoch_load` show a stale
   response arriving after two quick resets and the cluster waiting for it.
-- `make ci` takes 67 min 17 s on two cores against the 30-minute limit,
-  after two attempts (the large build's elaboration went from about 24 to
-  under 3 CPU-minutes, and the unit models compile at `-O1`). The time goes
-  into the C++ compiles of the Verilator models, both top-level harnesses
-  among them, the 135 top-level tests and the 42 mutant copies. The share of
-  each was not measured in one run.
 - With `i_test_en` high, the router's buffer entries all load the link flit,
   so test mode is for scan only.
