@@ -225,6 +225,11 @@ top-level tests and missed coverage checks are listed in
   unit's clock, and the load-store unit is gated as a whole rather than per
   lane.
 - The shared-memory proofs keep three ports and two banks.
+- Mutant `M47` (the reset value of the load-store generator's copy of the
+  privilege mode) is waived as equivalent with a written reason but without
+  a proof, beside `M18`. Yosys's equivalence matching cuts the register in
+  both netlists, so it cannot see a reset value, and no sequential proof from
+  reset has been written.
 - 22 of the 142 cover-point checks are missed and listed in
   `dv/tests/known_failures.txt`: the requirements' corner case of the last
   barrier arrival in the cycle of a DMA completion and a Q-channel request
