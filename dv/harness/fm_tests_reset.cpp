@@ -106,6 +106,25 @@ void qchannel_probe(Sim &sim, unsigned cluster, Outcomes &outcomes, const char *
   qchannel_release(sim, cluster);
 }
 
+// A dpc read of a hart with a halt request while its cluster leaves reset.
+// It is refused with cmderr 4 until the hart is available, and otherwise
+// reads the boot address, where the hart then halts.
+void dpc_probe(Debugger &debugger, unsigned hart, uint32_t entry, Outcomes &outcomes, const char *when) {
+  debugger.write(kDmCommand, kAarSize32 | kTransfer | kCsrDpc);
+  const unsigned error = debugger.wait_command();
+  if (error == kCmdErrHaltResume) {
+    ++outcomes.refused_commands;
+    debugger.clear_cmderr();
+  } else if (error != kCmdErrNone || debugger.read(kDmData0) != entry) {
+    throw TestFailure(format("a dpc read %s gave cmderr %u and 0x%08x, expected cmderr 4 or 0x%08x", when, error,
+                             debugger.read(kDmData0), entry));
+  }
+  debugger.wait_status(kAllHalted, format("no halt of hart %u at the boot address", hart));
+  if (debugger.read_register(kCsrDpc) != entry) throw TestFailure(format("dpc of hart %u after its halt", hart));
+  debugger.clear_halt(hart);
+  debugger.resume(hart);
+}
+
 // Requests stops until one is accepted, for a cluster whose cores are on
 // their way to WFI
 void stop(Sim &sim, unsigned cluster) {
@@ -201,22 +220,9 @@ void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
         case Access::kDoorbell:
           doorbell_write(sim, last_cluster, when.c_str());
           break;
-        case Access::kDebug: {
-          debugger.write(kDmCommand, kAarSize32 | kTransfer | kCsrDpc);
-          const unsigned error = debugger.wait_command();
-          if (error == kCmdErrHaltResume) {
-            ++outcomes.refused_commands;
-            debugger.clear_cmderr();
-          } else if (error != kCmdErrNone || debugger.read(kDmData0) != entry) {
-            throw TestFailure(format("a dpc read %s gave cmderr %u and 0x%08x, expected cmderr 4 or 0x%08x",
-                                     when.c_str(), error, debugger.read(kDmData0), entry));
-          }
-          debugger.wait_status(kAllHalted, "no halt on reset");
-          if (debugger.read_register(kCsrDpc) != entry) throw TestFailure("dpc of a hart halted on reset");
-          debugger.clear_halt(last);
-          debugger.resume(last);
+        case Access::kDebug:
+          dpc_probe(debugger, last, entry, outcomes, when.c_str());
           break;
-        }
         case Access::kBus:
           bus_read(debugger, bus_word, bus_value, outcomes, when.c_str());
           break;
@@ -273,22 +279,9 @@ void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, u
         case Access::kDoorbell:
           doorbell_write(sim, target, when.c_str());
           break;
-        case Access::kDebug: {
-          debugger.write(kDmCommand, kAarSize32 | kTransfer | kCsrDpc);
-          const unsigned error = debugger.wait_command();
-          if (error == kCmdErrHaltResume) {
-            ++outcomes.refused_commands;
-            debugger.clear_cmderr();
-          } else if (error != kCmdErrNone || debugger.read(kDmData0) != entry) {
-            throw TestFailure(format("a dpc read %s gave cmderr %u and 0x%08x, expected cmderr 4 or 0x%08x",
-                                     when.c_str(), error, debugger.read(kDmData0), entry));
-          }
-          debugger.wait_status(kAllHalted, "no halt when the cluster restarted");
-          if (debugger.read_register(kCsrDpc) != entry) throw TestFailure("dpc of a hart halted at restart");
-          debugger.clear_halt(target_hart);
-          debugger.resume(target_hart);
+        case Access::kDebug:
+          dpc_probe(debugger, target_hart, entry, outcomes, when.c_str());
           break;
-        }
         case Access::kBus:
           bus_read(debugger, bus_word, kStopPattern, outcomes, when.c_str());
           break;
