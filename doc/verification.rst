@@ -914,14 +914,9 @@ excluded.
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below come from ``dv/scripts/coverage_report.py`` over the
-data of every unit test target of ``make test`` (power, csr, counters,
-tcdm, nlu, icache, ebp, dma, router, memtile, debug, vector and core) and
-the 65 top-level tests of the small build (``make test-top-small``), on
-seed 1. The large build's top-level tests had not been run with coverage
-when these figures were taken, so ``make coverage`` as a whole has not yet
-been run, and the cover points that only the large build reaches count as
-missed here.
+The figures below are those of ``make coverage`` in one run of ``make ci``
+from a clean clone, over every unit test target of ``make test`` and the
+top-level tests of both builds on seed 1 (294 data files).
 
 .. list-table::
    :header-rows: 1
@@ -932,9 +927,9 @@ missed here.
      - Branch points
      - Excluded
    * - Core
-     - 386 of 394 (98.0%)
-     - 454 of 470 (96.6%)
-     - 24
+     - 390 of 396 (98.5%)
+     - 469 of 482 (97.3%)
+     - 28
    * - Vector sequencer
      - 175 of 176 (99.4%)
      - 228 of 234 (97.4%)
@@ -952,7 +947,7 @@ missed here.
      - 217 of 218 (99.5%)
      - 46
    * - Shared memory
-     - 44 of 53 (83.0%), missed
+     - 53 of 53 (100%)
      - 52 of 52 (100%)
      - 20
    * - Instruction cache
@@ -968,16 +963,16 @@ missed here.
      - 187 of 190 (98.4%)
      - 15
    * - Cluster and network interface
-     - 83 of 86 (96.5%)
-     - 123 of 130 (94.6%)
-     - 12
+     - 85 of 88 (96.6%)
+     - 126 of 132 (95.5%)
+     - 15
    * - Mesh router
-     - 51 of 52 (98.1%)
-     - 41 of 46 (89.1%), missed
+     - 57 of 58 (98.3%)
+     - 36 of 36 (100%)
      - 20
    * - Memory tile
      - 74 of 76 (97.4%)
-     - 156 of 166 (94.0%)
+     - 157 of 166 (94.6%)
      - 0
    * - Debug
      - 39 of 39 (100%)
@@ -992,29 +987,29 @@ missed here.
      - 26 of 26 (100%)
      - 5
    * - Total
-     - 1292 of 1318 (98.0%)
-     - 1937 of 1986 (97.5%)
-     - 245
+     - 1313 of 1328 (98.9%)
+     - 1951 of 1990 (98.0%)
+     - 252
 
-The two misses come mostly from one effect of the tool. Verilator places
-the counter of a statement that follows a ``return`` in a function where
-it never runs. In ``amo_apply`` of ``fm_tcdm_bank.sv`` every ``case``
-item is a ``return``, and its nine line points read zero, although the
-branch points of the conditional operators inside the same items are hit
-thousands of times. The five ``if (...) return`` branches of ``route_of``
-in ``fm_router.sv`` read zero in the same way. These points are not
-excluded, because the code runs. Written with one result variable and a
-single ``return``, the two functions would be counted.
+Verilator places the counter of a statement that follows a ``return`` in a
+function where it never runs, so ``amo_apply`` of ``fm_tcdm_bank.sv`` and
+``route_of`` of ``fm_router.sv`` are written with one result variable and a
+single ``return``. Before that their arms read zero although they ran
+thousands of times.
 
-Of the cover points with a goal, 115 checks passed and 27 failed in that
-run. Every cover property was hit, the triple coincidence
-``cluster_release_with_dma_done_and_qreq`` once (in
-``qchannel_barrier_dma``). The misses are the AXI burst lengths 6, 7, 9,
-10 and 13 to 15 on writes and 3, 5 to 7, 9 to 11 and 13 to 15 on reads,
-which no small-build test issues, the Q-channel and interrupt points of
-clusters 2 and 3 and ``vector_dma_pending_polls_3``, which only the large
-build has, and ``q_deny_1``, since no small-build test denies a request of
-cluster 1.
+Of the 142 cover-point checks with a goal, 120 were met and 22 missed in
+that run. The misses are listed in ``dv/tests/known_failures.txt``, where
+``make coverage`` counts them as failed without failing the run:
+
+* ``cluster_release_with_dma_done_and_qreq``, the last barrier arrival in
+  the cycle of a DMA completion and a Q-channel request, and its two
+  partial points. ``qchannel_barrier_dma`` hit it once on the small build
+  before the core's data request gained a register, and no run lines the
+  three up since.
+* AXI burst lengths 6, 7, 9, 10 and 13 to 15 on writes and 3, 5 to 7, 9 to
+  11 and 13 to 15 on reads, which no test issues.
+* ``q_accept_2`` and ``q_deny_2``, since no large-build test makes a
+  Q-channel request of cluster 2.
 
 Cover points
 ~~~~~~~~~~~~
