@@ -121,7 +121,7 @@ those of the specification.
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
-| `make ci` | 30 minutes on two cores, 60 at most | 51 min 05 s on eight job slots from a clean clone with an empty compiler cache, using 237 CPU-minutes, so about two hours on two cores, missed (the two-core run itself was not made) | `make ci` |
+| `make ci` | 30 minutes on two cores, 60 at most | 51 to 52 minutes on eight job slots from a clean clone with an empty compiler cache, using 237 and 280 CPU-minutes in two runs (the second beside a synthesis run), so about two hours on two cores, missed (the two-core run itself was not made) | `make ci` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
@@ -237,7 +237,7 @@ top-level tests and missed coverage checks are listed in
   lines up since the core's data request gained a register, AXI bursts of
   several lengths that no test issues, and Q-channel requests of cluster 2
   on the large build.
-- `make ci` uses 237 CPU-minutes, so it needs about two hours on a
+- `make ci` uses 237 to 280 CPU-minutes, so it needs about two hours on a
   two-core machine against the 30-minute aim and the 60-minute limit. The
   coverage instrumentation of the top-level models, the two top-level
   harness builds and the 58 mutant copies take most of it. The share of
