@@ -125,6 +125,39 @@ void dpc_probe(Debugger &debugger, unsigned hart, uint32_t entry, Outcomes &outc
   debugger.resume(hart);
 }
 
+// The cluster under reset, a hart of it with a halt request, its boot
+// address and a shared-memory word written before the reset
+struct Target {
+  unsigned cluster;
+  unsigned hart;
+  uint32_t entry;
+  uint32_t bus_word;
+  uint32_t bus_value;
+};
+
+// One access of the ndmreset and Q-channel exit sweeps, which reset one
+// cluster while the debug module and the host registers stay up
+void probe_after_cluster_reset(Sim &sim, Debugger &debugger, Access access, const Target &target,
+                               Outcomes &outcomes, const char *when) {
+  switch (access) {
+    case Access::kHostRegister:
+      host_register_read(sim, target.entry, when);
+      break;
+    case Access::kDoorbell:
+      doorbell_write(sim, target.cluster, when);
+      break;
+    case Access::kDebug:
+      dpc_probe(debugger, target.hart, target.entry, outcomes, when);
+      break;
+    case Access::kBus:
+      bus_read(debugger, target.bus_word, target.bus_value, outcomes, when);
+      break;
+    case Access::kQChannel:
+      qchannel_probe(sim, target.cluster, outcomes, when);
+      break;
+  }
+}
+
 // Requests stops until one is accepted, for a cluster whose cores are on
 // their way to WFI
 void stop(Sim &sim, unsigned cluster) {
@@ -213,23 +246,8 @@ void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
       sim.run(8);
       debugger.set_ndmreset(false, halting ? kHaltReq : 0);
       sim.run(delay);
-      switch (access) {
-        case Access::kHostRegister:
-          host_register_read(sim, entry, when.c_str());
-          break;
-        case Access::kDoorbell:
-          doorbell_write(sim, last_cluster, when.c_str());
-          break;
-        case Access::kDebug:
-          dpc_probe(debugger, last, entry, outcomes, when.c_str());
-          break;
-        case Access::kBus:
-          bus_read(debugger, bus_word, bus_value, outcomes, when.c_str());
-          break;
-        case Access::kQChannel:
-          qchannel_probe(sim, last_cluster, outcomes, when.c_str());
-          break;
-      }
+      const Target reset_target{last_cluster, last, entry, bus_word, bus_value};
+      probe_after_cluster_reset(sim, debugger, access, reset_target, outcomes, when.c_str());
       ++outcomes.accesses;
       for (unsigned c = 0; c < kBuild.clusters; ++c) wait_available(sim, debugger, c * kBuild.cores);
     }
@@ -272,24 +290,11 @@ void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, u
       const uint64_t exit = sim.env.cycle;
       sim.qchannel.release(target);
       sim.run(delay);
-      switch (access) {
-        case Access::kHostRegister:
-          host_register_read(sim, entry, when.c_str());
-          break;
-        case Access::kDoorbell:
-          doorbell_write(sim, target, when.c_str());
-          break;
-        case Access::kDebug:
-          dpc_probe(debugger, target_hart, entry, outcomes, when.c_str());
-          break;
-        case Access::kBus:
-          bus_read(debugger, bus_word, kStopPattern, outcomes, when.c_str());
-          break;
-        case Access::kQChannel:
-          sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
-          qchannel_probe(sim, target, outcomes, when.c_str());
-          break;
+      if (access == Access::kQChannel) {
+        sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
       }
+      const Target restart_target{target, target_hart, entry, bus_word, kStopPattern};
+      probe_after_cluster_reset(sim, debugger, access, restart_target, outcomes, when.c_str());
       ++outcomes.accesses;
       if (access != Access::kQChannel) {
         sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
