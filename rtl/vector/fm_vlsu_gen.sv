@@ -283,15 +283,16 @@ module fm_vlsu_gen
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pmp_cfg_r   <= '0;
-      priv_user_r <= 1'b0;
+      pmp_cfg_r <= '0;
     end else begin
-      pmp_cfg_r   <= i_pmp_cfg;
-      priv_user_r <= i_priv_user;
+      pmp_cfg_r <= i_pmp_cfg;
     end
   end
 
+  // The privilege copy is loaded at every edge, reset included, so it holds
+  // the core's reset privilege before any access can reach stage 3.
   always_ff @(posedge i_clk) begin
+    priv_user_r <= i_priv_user;
     for (int entry = 0; entry < 4; entry++) begin
       pmp_addr_r[entry] <= i_pmp_addr[entry];
       pmp_span_r[entry] <= i_pmp_addr[entry] ^ (i_pmp_addr[entry] + 1'b1);
