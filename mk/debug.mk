@@ -1,6 +1,7 @@
 # Debug module unit test
 DEBUG_BUILD := $(BUILD)/debug
-DEBUG_SEEDS := 1 2 3
+DEBUG_SEEDS ?= 1 2 3
+DEBUG_CONFIGS ?= large small
 DEBUG_SIM_TIMEOUT := 60
 DEBUG_VERILATOR := $(VERILATOR) $(VERILATOR_BINARY) --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
@@ -26,10 +27,10 @@ $(DEBUG_BUILD)/%/tb: $(DEBUG_RTL) $(DEBUG_TB) mk/debug.mk
 		>> $(DEBUG_BUILD)/$*.build.log 2>&1 || (tail -n 30 $(DEBUG_BUILD)/$*.build.log; exit 1)
 
 # A run that crashes, trips an assertion or times out counts as one failure
-test-debug: $(DEBUG_BUILD)/large/tb $(DEBUG_BUILD)/small/tb
+test-debug: $(foreach config,$(DEBUG_CONFIGS),$(DEBUG_BUILD)/$(config)/tb)
 	@mkdir -p $(COVERAGE_DATA)/debug
 	@passed=0; failed=0; \
-	for config in large small; do \
+	for config in $(DEBUG_CONFIGS); do \
 	  for seed in $(DEBUG_SEEDS); do \
 	    log=$(DEBUG_BUILD)/$$config.seed$$seed.log; \
 	    timeout $(DEBUG_SIM_TIMEOUT) $(DEBUG_BUILD)/$$config/tb \

@@ -51,6 +51,26 @@ LINE_FILTERS = {
     "counters": re.compile(r"cycle|instret|hpm|count|inhibit|event", re.IGNORECASE),
 }
 
+# A mutant first runs its unit test on one seed of one configuration, which
+# kills most of them at a fraction of the cost. Only a mutant that survives
+# that pass runs the whole test its row names, so a kill on the first pass is
+# a kill of the whole test too.
+FIRST_PASS = {
+    "test-core": ["CORE_SEEDS=1"],
+    "test-csr": ["CSR_SEEDS=1"],
+    "test-counters": ["CSR_SEEDS=1"],
+    "test-vector": ["VECTOR_CONFIGS=small", "VECTOR_SEEDS=1"],
+    "test-nlu": ["NLU_RTL_SEEDS=1"],
+    "test-tcdm": ["TCDM_CONFIGS=small", "TCDM_SEEDS=1"],
+    "test-dma": ["CLUSTER_SEEDS=1"],
+    "test-ebp": ["CLUSTER_SEEDS=1"],
+    "test-icache": ["CLUSTER_SEEDS=1"],
+    "test-router": ["MESH_SEEDS=1"],
+    "test-memtile": ["MESH_SEEDS=1"],
+    "test-power": ["POWER_SEEDS=1"],
+    "test-debug": ["DEBUG_CONFIGS=small", "DEBUG_SEEDS=1"],
+}
+
 # Fault operators, tried in this order on the drawn line
 OPERATORS = [
     (r"==", "!="),
@@ -228,33 +248,47 @@ def run_one(row, build, make="make"):
             arguments.append(f"TOP_TESTS_{target.rsplit('-', 1)[1]}={case}")
             name = "top"
         log = os.path.join(work, row["id"] + ".log")
-        # The test runs in a session of its own, so that a time-out stops
-        # the simulators and compilers under it too
-        with open(log, "w") as handle:
-            process = subprocess.Popen(make.split() + ["-C", copy] + arguments + ["BUILD=build", "JOBS=1"],
-                                       stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
-            try:
-                status = process.wait(timeout=TIMEOUT)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                return "timed out"
-        if status == 0:
-            return "survived"
-
-        # Only a test that ran and counted a failure kills. A build error
-        # ends without the closing line, and failures that the suite lists as
-        # known issues were there before the mutant.
-        with open(log, errors="replace") as handle:
-            text = handle.read()
-        closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", text, re.MULTILINE)
-        known = re.findall(r"^" + re.escape(name) + r": (\d+) of the failures are known issues", text,
-                           re.MULTILINE)
-        if closing and int(closing[-1]) > (int(known[-1]) if known else 0):
-            return "killed"
-        return "ended without a test result"
+        if os.path.exists(log):
+            os.remove(log)
+        verdict = "survived"
+        for narrowing in ([FIRST_PASS[target]] if target in FIRST_PASS else []) + [[]]:
+            verdict = run_test(copy, make, arguments + narrowing, name, log)
+            if verdict != "survived":
+                break
+        return verdict
     finally:
         shutil.rmtree(copy, ignore_errors=True)
+
+
+def run_test(copy, make, arguments, name, log):
+    """Run one make target in the mutant's copy and read its verdict from the closing line."""
+    # The test runs in a session of its own, so that a time-out stops
+    # the simulators and compilers under it too
+    with open(log, "a") as handle:
+        handle.write(f"mutants: make {' '.join(arguments)}\n")
+        handle.flush()
+        process = subprocess.Popen(make.split() + ["-C", copy] + arguments + ["BUILD=build", "JOBS=1"],
+                                   stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            status = process.wait(timeout=TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return "timed out"
+    if status == 0:
+        return "survived"
+
+    # Only a test that ran and counted a failure kills. A build error
+    # ends without the closing line, and failures that the suite lists as
+    # known issues were there before the mutant.
+    with open(log, errors="replace") as handle:
+        text = handle.read().rsplit("mutants: make ", 1)[-1]
+    closing = re.findall(r"^" + re.escape(name) + r": \d+ passed, (\d+) failed$", text, re.MULTILINE)
+    known = re.findall(r"^" + re.escape(name) + r": (\d+) of the failures are known issues", text,
+                       re.MULTILINE)
+    if closing and int(closing[-1]) > (int(known[-1]) if known else 0):
+        return "killed"
+    return "ended without a test result"
 
 
 def selected_rows(args):
@@ -270,20 +304,25 @@ def read_waivers():
 
 
 def summarize(rows, verdicts):
-    """Print a line per mutant and the closing count. Returns the exit status."""
+    """Print a line per mutant, the kill count and the closing count. Returns the exit status.
+
+    A waived survivor is neither a kill nor a failure: it is counted on its own."""
     waived = read_waivers()
     if len(waived) > MAX_WAIVERS:
         print(f"mutants: {len(waived)} waivers, at most {MAX_WAIVERS} are allowed")
         return 1
-    passed = 0
+    killed = 0
+    excused = 0
     for row, verdict in zip(rows, verdicts):
         if verdict == "survived" and row["id"] in waived:
             verdict = "survived, waived: " + waived[row["id"]]
-            passed += 1
-        passed += verdict == "killed"
+            excused += 1
+        killed += verdict == "killed"
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {verdict}")
-    print(f"mutants: {passed} passed, {len(rows) - passed} failed")
-    return 0 if passed == len(rows) else 1
+    failed = len(rows) - killed - excused
+    print(f"mutants: {killed} killed, {excused} survived under a waiver, {failed} neither")
+    print(f"mutants: {killed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
 
 
 def verdict_path(build, mutant):
