@@ -100,8 +100,13 @@ clean:
 # result. The tests start first, because the top-level harnesses and their
 # tests are the longest chain. Coverage merges the data their runs wrote.
 # The mutants come last, so that their copies find the unit models in the
-# compiler cache. Each stage prints how long after the start it finished. Every target prints a closing line
-# "NAME: N passed, M failed", and a missing line counts as one failure.
+# compiler cache. Every target prints a closing line "NAME: N passed, M
+# failed", and a missing line counts as one failure.
+#
+# Each stage prints how long after the start it finished and the CPU time of
+# its recipes. Every recipe of the inner make runs under mk/ci_shell.sh, which
+# logs its CPU time under the stage whose target asked for it first, and a
+# recipe shared by two stages counts for that one.
 CI_LOG := $(BUILD)/ci
 CI_STAGES := elab lint test coverage formal mutants
 CI_ORDER := test coverage elab lint formal mutants
@@ -112,12 +117,17 @@ ci_results_formal := formal
 ci_results_mutants := mutants
 ci_results_coverage := coverage
 
+ifdef FM_CI_CPU
+SHELL := $(CURDIR)/mk/ci_shell.sh
+endif
+$(foreach stage,$(CI_STAGES),$(eval ci-$(stage): export FM_CI_STAGE := $(stage)))
+
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 
 ci:
-	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; \
-	$(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target $(addprefix ci-,$(CI_ORDER)) 2>&1 \
-	  | tee $(CI_LOG)/ci.log; \
+	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; touch $(CI_LOG)/cpu; \
+	FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target \
+	  $(addprefix ci-,$(CI_ORDER)) 2>&1 | tee $(CI_LOG)/ci.log; \
 	status=$${PIPESTATUS[0]}; passed=0; failed=0; \
 	for name in $(foreach stage,$(CI_STAGES),$(ci_results_$(stage))); do \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/ci.log | tail -n 1); \
@@ -126,12 +136,16 @@ ci:
 	  set -- $$line; passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
 	done; \
 	for stage in $(CI_STAGES); do \
+	  cpu=$$(awk -v stage=$$stage '$$1 == stage { total += $$2 } END { printf "%d", total }' $(CI_LOG)/cpu); \
 	  if [ -f $(CI_LOG)/$$stage.seconds ]; then seconds=$$(cat $(CI_LOG)/$$stage.seconds); \
-	    printf "ci: %-8s finished after %3d min %02d s\n" $$stage $$((seconds / 60)) $$((seconds % 60)); \
+	    printf "ci: %-8s finished after %3d min %02d s, %4d min %02d s CPU\n" $$stage \
+	      $$((seconds / 60)) $$((seconds % 60)) $$((cpu / 60)) $$((cpu % 60)); \
 	  else echo "ci: $$stage did not finish"; fi; \
 	done; \
 	seconds=$$(( $$(date +%s) - $$(cat $(CI_LOG)/begin) )); \
-	printf "ci: %-8s %3d min %02d s on %d jobs\n" total $$((seconds / 60)) $$((seconds % 60)) $(JOBS); \
+	cpu=$$(awk '{ total += $$2 } END { printf "%d", total }' $(CI_LOG)/cpu); \
+	printf "ci: %-8s %3d min %02d s on %d jobs, %4d min %02d s CPU\n" total $$((seconds / 60)) $$((seconds % 60)) \
+	  $(JOBS) $$((cpu / 60)) $$((cpu % 60)); \
 	if [ $$status -ne 0 ] && [ $$failed -eq 0 ]; then echo "ci: a stage failed outside its counts"; failed=1; fi; \
 	echo "ci: $$passed passed, $$failed failed"; \
 	exit $$status
