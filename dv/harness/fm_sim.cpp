@@ -64,6 +64,7 @@ void Sim::step() {
 #endif
 
   for (Agent *agent : agents_) agent->edge(*dut);
+  if (on_edge) on_edge(*dut);
   dut->i_clk = 1;
   dut->eval();
   context_.timeInc(1);

@@ -2,6 +2,7 @@
 #ifndef FM_SIM_H
 #define FM_SIM_H
 
+#include <functional>
 #include <memory>
 #include <vector>
 
@@ -45,6 +46,9 @@ class Sim {
   IrqMonitor irq{env};
   Reference reference{env};
   uint64_t budget = 2000000;
+
+  // Called in every cycle with the ports as the agents see them
+  std::function<void(const Vfm_dut &)> on_edge;
 
   void step();
   void run(uint64_t cycles);

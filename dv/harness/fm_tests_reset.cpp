@@ -1,4 +1,4 @@
-// Top-level reset tests: an access in every cycle around the end of a reset
+// Top-level reset tests: the cycle at which each port switches after a reset
 #include "fm_debugger.h"
 #include "fm_test_util.h"
 
@@ -6,155 +6,337 @@ namespace fmh {
 
 namespace {
 
-// Interface specification, Reset timing: counted from the first cycle in
-// which the reset seen at the ports has ended, the unit resets of a cluster
-// are released 2 cycles later after the block reset (cycle E+2) and after
-// ndmreset, and 4 cycles after QREQn rises on a Q-channel exit (X+4), where
-// QACCEPTn rises in X+2. Each access is made in every cycle from the first
-// one after the reset to kSkewMargin cycles past the unit resets.
-constexpr unsigned kBlockResetSkew = 2;
-constexpr unsigned kNdmresetSkew = 2;
-constexpr unsigned kExitSkew = 4;
+// Interface specification, Reset timing. Cycle E is the first cycle after
+// the block reset or ndmreset, X the first cycle in which QREQn is high
+// again, and an access is counted from the first cycle of its APB access
+// phase.
+constexpr unsigned kDmiAnswer = 1;
+constexpr unsigned kDoorbellActive = 3;
 constexpr unsigned kExitAcceptRise = 2;
-constexpr unsigned kSkewMargin = 4;
+constexpr unsigned kNdmresetHalted = 3;
+constexpr unsigned kExitHalted = 5;
+constexpr unsigned kNdmresetRelease = 1;
+constexpr unsigned kExitRelease = 3;
+constexpr unsigned kBusPath = 4;
+constexpr unsigned kRouterCycles = 2;
 
+constexpr unsigned kShortestNdmreset = 3;
 constexpr uint32_t kModePark = 2;
 constexpr uint32_t kBusWordOffset = 0x7E00;
-constexpr uint32_t kStopRegionOffset = 0x3000;
-constexpr uint32_t kStopPattern = 0x51A70000u;
+constexpr uint32_t kBootBeforeReset = 0x80004000u;
 constexpr uint64_t kAvailableLimit = 20000;
-
-enum class Access { kHostRegister, kDoorbell, kDebug, kBus, kQChannel };
-constexpr Access kAccesses[] = {Access::kHostRegister, Access::kDoorbell, Access::kDebug, Access::kBus,
-                                Access::kQChannel};
-
-const char *access_name(Access access) {
-  switch (access) {
-    case Access::kHostRegister:
-      return "host register read";
-    case Access::kDoorbell:
-      return "doorbell write";
-    case Access::kDebug:
-      return "debug access";
-    case Access::kBus:
-      return "system bus read";
-    case Access::kQChannel:
-      return "Q-channel request";
-  }
-  return "?";
-}
+constexpr uint64_t kQuietCycles = 300;
 
 uint32_t tcdm_base(unsigned cluster) { return kTcdmBase + cluster * kTcdmStride; }
 uint32_t all_harts() { return (1u << kBuild.harts()) - 1; }
 
-// Tally of the outcomes, for the result line
-struct Outcomes {
-  unsigned accesses = 0;
-  unsigned bus_errors = 0;
-  unsigned refused_commands = 0;
-  unsigned accepts = 0;
-  unsigned denies = 0;
+// Routers between the memory tile and a cluster, both ends included
+unsigned routers_to(unsigned cluster) { return 1 + cluster % 2 + cluster / 2; }
 
-  std::string text() const {
-    return format("%u accesses (%u bus reads answered with an error, %u commands refused, %u stops accepted, %u "
-                  "denied)",
-                  accesses, bus_errors, refused_commands, accepts, denies);
+// A system bus access whose access phase starts in cycle t reaches the
+// head of the cluster's port queue in t + kBusPath + kRouterCycles per router
+unsigned bus_latency(unsigned cluster) { return kBusPath + kRouterCycles * routers_to(cluster); }
+
+unsigned long long cycle_count(uint64_t cycle) { return static_cast<unsigned long long>(cycle); }
+
+// Runs until the next step is cycle `cycle`
+void run_to(Sim &sim, uint64_t cycle) {
+  if (sim.env.cycle > cycle) {
+    throw TestFailure(format("cycle %llu asked for at cycle %llu", cycle_count(cycle), cycle_count(sim.env.cycle)));
   }
+  sim.run(cycle - sim.env.cycle);
+}
+
+// An APB transfer with its access phase from cycle `access`, and the cycle
+// in which it completed
+struct Timed {
+  ApbResult result;
+  uint64_t done = 0;
 };
 
-// APB reads and writes that must complete normally from the first cycle
-void host_register_read(Sim &sim, uint32_t expected_boot, const char *when) {
-  const ApbResult result = sim.apb_access(false, kApbBootAddr, 0);
-  if (result.error || result.data != expected_boot) {
-    throw TestFailure(format("BOOT_ADDR read %s gave 0x%08x (PSLVERR %u), expected 0x%08x", when, result.data,
-                             result.error, expected_boot));
+Timed apb_at(Sim &sim, uint64_t access, bool write, uint32_t address, uint32_t data) {
+  run_to(sim, access - 1);
+  sim.apb.start(write, address, data);
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, format("APB access to 0x%03x", address));
+  return {sim.apb.result(), sim.env.cycle - 1};
+}
+
+void expect_done(const Timed &timed, uint64_t expected, const char *what) {
+  if (timed.result.error || timed.done != expected) {
+    throw TestFailure(format("%s completed in cycle %llu (PSLVERR %u), expected %llu", what, cycle_count(timed.done),
+                             timed.result.error, cycle_count(expected)));
   }
-  const uint32_t id = sim.apb_read(kApbId);
-  if (id != kApbIdValue) throw TestFailure(format("ID read %s gave 0x%08x", when, id));
 }
 
-void doorbell_write(Sim &sim, unsigned cluster, const char *when) {
-  const ApbResult result = sim.apb_access(true, apb_doorbell(cluster), 1u << 7);
-  if (result.error) throw TestFailure(format("DOORBELL[%u] write %s answered with PSLVERR", cluster, when));
+// Ports that must hold their reset values from cycle 1 of the block reset
+// to its end, and o_pready low in every cycle of it
+class ResetPortCheck {
+ public:
+  explicit ResetPortCheck(Sim &sim) : sim_(sim) {
+    sim_.on_edge = [this](const Vfm_dut &dut) { check(dut); };
+  }
+  ~ResetPortCheck() { sim_.on_edge = nullptr; }
+
+  unsigned cycles = 0;
+
+ private:
+  void check(const Vfm_dut &dut) {
+    if (!sim_.env.reset) return;
+    const unsigned mask = (1u << kBuild.clusters) - 1;
+    std::string fault;
+    if (dut.o_pready) fault = "o_pready high";
+    if (sim_.env.reset_length > 1) {
+      if ((dut.o_qaccept_n & mask) != mask) fault = "QACCEPTn low";
+      if (dut.o_qdeny & mask) fault = "QDENY high";
+      if (dut.o_qactive & mask) fault = "QACTIVE high";
+      if (dut.o_irq & mask) fault = "o_irq high";
+      if (dut.o_axi_arvalid || dut.o_axi_awvalid || dut.o_axi_wvalid) fault = "an AXI valid high";
+    }
+    if (!fault.empty()) {
+      sim_.env.error(format("%s in cycle %u of the block reset", fault.c_str(), sim_.env.reset_length - 1));
+    }
+    ++cycles;
+  }
+
+  Sim &sim_;
+};
+
+// Block reset from cycle `first`, its cycle 0, returning cycle E. An APB
+// transfer the caller started may run into it.
+uint64_t block_reset(Sim &sim, uint64_t first) {
+  run_to(sim, first);
+  sim.assert_reset();
+  sim.run(Sim::kResetCycles);
+  sim.release_reset();
+  return first + Sim::kResetCycles;
 }
 
-// A system bus read of a word written before the reset. Shared memory keeps
-// its contents, so the read returns that word or, while the cluster is
-// still in reset, an error.
-void bus_read(Debugger &debugger, uint32_t address, uint32_t expected, Outcomes &outcomes, const char *when) {
+// A block reset with an APB transfer whose access phase starts `offset`
+// cycles from cycle E. Sets `end` to cycle E.
+Timed access_around_reset(Sim &sim, int offset, bool write, uint32_t address, uint32_t data, uint64_t &end) {
+  const uint64_t first = sim.env.cycle + 1;
+  end = first + Sim::kResetCycles;
+  run_to(sim, first);
+  sim.assert_reset();
+  run_to(sim, end + offset - 1);
+  sim.apb.start(write, address, data);
+  run_to(sim, end);
+  sim.release_reset();
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, format("APB access to 0x%03x", address));
+  return {sim.apb.result(), sim.env.cycle - 1};
+}
+
+// BOOT_ADDR written and QACTIVE of the last cluster raised by a doorbell, so
+// that the reset values differ from the values before
+void load_before_reset(Sim &sim) {
+  sim.apb_write(kApbBootAddr, kBootBeforeReset);
+  sim.apb_write(apb_doorbell(kBuild.clusters - 1), 1);
+  sim.wait([&] { return (sim.dut->o_qactive >> (kBuild.clusters - 1)) & 1; }, 16, "QACTIVE after a doorbell");
+}
+
+// Block reset: the APB slave completes no access phase in cycles 0 to E-1
+// and completes one in cycle E. Everything that reaches a cluster through
+// the APB block or the mesh is served from then on.
+void sweep_block_reset(Sim &sim, unsigned &probes) {
+  ResetPortCheck ports(sim);
+  Debugger debugger(sim);
+  const unsigned last = kBuild.clusters - 1;
+
+  // Access phase in cycle 0, held until the slave answers
+  load_before_reset(sim);
+  uint64_t first = sim.env.cycle + 2;
+  run_to(sim, first - 1);
+  sim.apb.start(false, kApbBootAddr, 0);
+  sim.step();
+  uint64_t end = block_reset(sim, first);
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the BOOT_ADDR read held through the reset");
+  const Timed held{sim.apb.result(), sim.env.cycle - 1};
+  expect_done(held, end, "a BOOT_ADDR read with its access phase in cycle 0 of the block reset");
+  if (held.result.data != kDramBase) {
+    throw TestFailure(format("the BOOT_ADDR read held through the block reset gave 0x%08x", held.result.data));
+  }
+  ++probes;
+
+  // Access phase in the last cycle of the reset and in the first after it
+  for (int late = 0; late < 2; ++late) {
+    load_before_reset(sim);
+    const Timed read = access_around_reset(sim, late - 1, false, kApbBootAddr, 0, end);
+    expect_done(read, end, late ? "a BOOT_ADDR read with its access phase in cycle E"
+                                : "a BOOT_ADDR read with its access phase in cycle E-1");
+    if (read.result.data != kDramBase) {
+      throw TestFailure(format("BOOT_ADDR read 0x%08x after the reset", read.result.data));
+    }
+    ++probes;
+  }
+
+  // Doorbell in cycle E. Between steps the model shows the registers of the
+  // next cycle, so QACTIVE is read with the cycle it belongs to.
+  load_before_reset(sim);
+  const Timed doorbell = access_around_reset(sim, 0, true, apb_doorbell(last), 1, end);
+  expect_done(doorbell, end, "a DOORBELL write in cycle E");
+  for (uint64_t cycle = end + 1; cycle <= end + kDoorbellActive; ++cycle) {
+    run_to(sim, cycle);
+    const bool active = (sim.dut->o_qactive >> last) & 1;
+    if (active != (cycle == end + kDoorbellActive)) {
+      throw TestFailure(format("QACTIVE %u in cycle E+%llu after a doorbell written in cycle E, expected high "
+                               "from E+%u",
+                               active, cycle_count(cycle - end), kDoorbellActive));
+    }
+  }
+  ++probes;
+
+  // dmactive in cycle E, answered a cycle later, then the first system bus
+  // read, which the cluster serves
+  const uint32_t bus_word = tcdm_base(last) + kBusWordOffset;
+  const uint32_t bus_value = 0xB10C0000u | (sim.env.random.word() & 0xFFFF);
+  debugger.activate();
+  if (debugger.sb_write(bus_word, bus_value)) throw TestFailure("the system bus write before the reset failed");
+  load_before_reset(sim);
+  const Timed active = access_around_reset(sim, 0, true, kApbDmiBase + 4 * kDmControl, kDmActive, end);
+  expect_done(active, end + kDmiAnswer, "a dmactive write in cycle E");
+  if (!(debugger.read(kDmControl) & kDmActive)) throw TestFailure("dmactive written in cycle E reads back clear");
   uint32_t value = 0;
-  const unsigned error = debugger.sb_read(address, value);
-  if (error == 2) {
-    ++outcomes.bus_errors;
-    return;
+  const unsigned error = debugger.sb_read(bus_word, value);
+  if (error || value != bus_value) {
+    throw TestFailure(
+        format("the first system bus read after the block reset gave sberror %u and 0x%08x", error, value));
   }
-  if (error != 0 || value != expected) {
-    throw TestFailure(format("system bus read of 0x%08x %s gave sberror %u and 0x%08x, expected 0x%08x or sberror 2",
-                             address, when, error, value, expected));
-  }
+  probes += 2;
+  if (ports.cycles != 5 * Sim::kResetCycles) throw TestFailure(format("%u reset cycles checked", ports.cycles));
 }
 
-// A Q-channel request may be accepted or denied, but must be answered, and
-// the cluster must run again after QREQn rises
-void qchannel_probe(Sim &sim, unsigned cluster, Outcomes &outcomes, const char *when) {
-  sim.qchannel.request(cluster);
-  const QState answer = qchannel_answer(sim, cluster, 20000);
-  if (answer != QState::kStopped && answer != QState::kDenied) {
-    throw TestFailure(format("Q-channel request %s ended in %s", when, qstate_name(answer)));
-  }
-  ++(answer == QState::kStopped ? outcomes.accepts : outcomes.denies);
-  qchannel_release(sim, cluster);
-}
-
-// A dpc read of a hart with a halt request while its cluster leaves reset.
-// It is refused with cmderr 4 until the hart is available, and otherwise
-// reads the boot address, where the hart then halts.
-void dpc_probe(Debugger &debugger, unsigned hart, uint32_t entry, Outcomes &outcomes, const char *when) {
-  debugger.write(kDmCommand, kAarSize32 | kTransfer | kCsrDpc);
+// The hart with a halt request leaves reset halted. A dpc read with its
+// access phase in cycle `access` must be refused with cmderr 4 before
+// `halted` and read the boot address from it.
+void command_probe(Sim &sim, Debugger &debugger, unsigned hart, uint32_t entry, uint64_t access, uint64_t halted,
+                   const char *reset) {
+  const Timed command = apb_at(sim, access, true, kApbDmiBase + 4 * kDmCommand, kAarSize32 | kTransfer | kCsrDpc);
+  if (command.result.error) throw TestFailure("the command write was answered with PSLVERR");
   const unsigned error = debugger.wait_command();
-  if (error == kCmdErrHaltResume) {
-    ++outcomes.refused_commands;
+  const long offset = static_cast<long>(access) - static_cast<long>(halted);
+  if (access < halted) {
+    if (error != kCmdErrHaltResume) {
+      throw TestFailure(format("a dpc read %ld cycles before the hart halts after %s gave cmderr %u, expected 4",
+                               -offset, reset, error));
+    }
     debugger.clear_cmderr();
-  } else if (error != kCmdErrNone || debugger.read(kDmData0) != entry) {
-    throw TestFailure(format("a dpc read %s gave cmderr %u and 0x%08x, expected cmderr 4 or 0x%08x", when, error,
-                             debugger.read(kDmData0), entry));
+  } else {
+    const uint32_t dpc = debugger.read(kDmData0);
+    if (error != kCmdErrNone || dpc != entry) {
+      throw TestFailure(format("a dpc read %ld cycles after the hart halts after %s gave cmderr %u and 0x%08x, "
+                               "expected 0x%08x",
+                               offset, reset, error, dpc, entry));
+    }
   }
   debugger.wait_status(kAllHalted, format("no halt of hart %u at the boot address", hart));
-  if (debugger.read_register(kCsrDpc) != entry) throw TestFailure(format("dpc of hart %u after its halt", hart));
   debugger.clear_halt(hart);
   debugger.resume(hart);
 }
 
-// The cluster under reset, a hart of it with a halt request, its boot
-// address and a shared-memory word written before the reset
-struct Target {
-  unsigned cluster;
-  unsigned hart;
-  uint32_t entry;
-  uint32_t bus_word;
-  uint32_t bus_value;
-};
+// dmstatus of the hart with a halt request, read with its access phase in
+// cycle `access`. The hart is unavailable until its unit reset is released
+// in cycle `released`, reads as running in that cycle and as halted from
+// the next.
+void status_probe(Sim &sim, Debugger &debugger, unsigned hart, uint64_t access, uint64_t released,
+                  const char *reset) {
+  const Timed read = apb_at(sim, access, false, kApbDmiBase + 4 * kDmStatus, 0);
+  const uint32_t status = read.result.data;
+  const uint32_t expected = access < released ? kAllUnavail : access == released ? kAllRunning : kAllHalted;
+  const uint32_t states = kAllUnavail | kAllRunning | kAllHalted;
+  if (read.result.error || (status & states) != expected) {
+    throw TestFailure(format("dmstatus read %ld cycles after the unit reset of hart %u is released after %s gave "
+                             "0x%08x, expected 0x%08x in bits 13, 11 and 9",
+                             static_cast<long>(access) - static_cast<long>(released), hart, reset, status, expected));
+  }
+  debugger.wait_status(kAllHalted, format("no halt of hart %u at the boot address", hart));
+  debugger.clear_halt(hart);
+  debugger.resume(hart);
+}
 
-// One access of the ndmreset and Q-channel exit sweeps, which reset one
-// cluster while the debug module and the host registers stay up
-void probe_after_cluster_reset(Sim &sim, Debugger &debugger, Access access, const Target &target,
-                               Outcomes &outcomes, const char *when) {
-  switch (access) {
-    case Access::kHostRegister:
-      host_register_read(sim, target.entry, when);
-      break;
-    case Access::kDoorbell:
-      doorbell_write(sim, target.cluster, when);
-      break;
-    case Access::kDebug:
-      dpc_probe(debugger, target.hart, target.entry, outcomes, when);
-      break;
-    case Access::kBus:
-      bus_read(debugger, target.bus_word, target.bus_value, outcomes, when);
-      break;
-    case Access::kQChannel:
-      qchannel_probe(sim, target.cluster, outcomes, when);
-      break;
+// A system bus read with its access phase in cycle `access`, and whether the
+// cluster must serve it
+void bus_outcome(Debugger &debugger, uint32_t address, uint32_t expected, bool served, long offset,
+                 const char *reset) {
+  const unsigned error = debugger.sb_wait();
+  const uint32_t value = debugger.read(kDmSbData0);
+  if (error) debugger.sb_clear_error();
+  if (served ? (error != 0 || value != expected) : error != 2) {
+    throw TestFailure(format("a system bus read of 0x%08x %ld cycles from the first one served after %s gave "
+                             "sberror %u and 0x%08x, expected %s",
+                             address, offset, reset, error, value, served ? "the word" : "sberror 2"));
+  }
+}
+
+// Every hart available and parked. A refill still out at the next reset
+// would hold the cluster reset and move every switch, so we also wait until
+// the AXI port has been idle for a while.
+void wait_parked(Sim &sim, Debugger &debugger) {
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    debugger.select(c * kBuild.cores);
+    sim.wait([&] { return !(debugger.status() & kAllUnavail); }, kAvailableLimit,
+             format("hart %u to read as available", c * kBuild.cores));
+  }
+  uint64_t reads = sim.dram.reads_accepted();
+  uint64_t quiet_since = sim.env.cycle;
+  sim.wait(
+      [&] {
+        if (!sim.dram.idle() || sim.dram.reads_accepted() != reads) {
+          reads = sim.dram.reads_accepted();
+          quiet_since = sim.env.cycle;
+        }
+        return sim.env.cycle - quiet_since >= kQuietCycles;
+      },
+      kAvailableLimit, "the AXI port to go quiet");
+}
+
+// ndmreset made by back-to-back dmcontrol writes, the shortest pulse the
+// host can make. Returns E.
+uint64_t ndmreset_pulse(Sim &sim, Debugger &debugger, uint32_t flags, unsigned gap,
+                        const std::function<void()> &inside) {
+  debugger.set_ndmreset(true, flags);
+  const uint64_t set = sim.env.cycle - 1 - kDmiAnswer;
+  if (inside) inside();
+  sim.run(gap);
+  debugger.set_ndmreset(false, flags);
+  const uint64_t clear = sim.env.cycle - 1 - kDmiAnswer;
+  if (!inside && clear - set != kShortestNdmreset) {
+    throw TestFailure(format("ndmreset was set for %llu cycles", cycle_count(clear - set)));
+  }
+  return clear + 1;
+}
+
+// ndmreset: every hart parked in WFI, the last one with a halt request when
+// a command is probed. The system bus read is made inside the pulse, with
+// `gap` cycles between it and the clearing write.
+void sweep_ndmreset(Sim &sim, Debugger &debugger, uint32_t entry, uint32_t bus_word, uint32_t bus_value,
+                    unsigned &probes) {
+  const unsigned last = kBuild.harts() - 1;
+  const unsigned cluster = kBuild.clusters - 1;
+
+  // The earliest command after the clearing write has its access phase in E+2
+  for (unsigned late = 0; late < 3; ++late) {
+    debugger.request_halt(last);
+    const uint64_t end = ndmreset_pulse(sim, debugger, kHaltReq, 0, nullptr);
+    command_probe(sim, debugger, last, entry, end + kNdmresetHalted - 1 + late, end + kNdmresetHalted, "ndmreset");
+    wait_parked(sim, debugger);
+    ++probes;
+  }
+
+  // Served when the request reaches the port queue after the release
+  const unsigned latency = bus_latency(cluster);
+  const unsigned last_gap = latency - kNdmresetRelease - kShortestNdmreset - 1;
+  debugger.sb_configure(kSbReadOnAddr);
+  for (unsigned gap = last_gap - 1; gap <= last_gap + 2; ++gap) {
+    uint64_t access = 0;
+    const uint64_t end = ndmreset_pulse(sim, debugger, 0, gap, [&] {
+      debugger.write(kDmSbAddress0, bus_word);
+      access = sim.env.cycle - 1 - kDmiAnswer;
+    });
+    const uint64_t first_served = end + kNdmresetRelease - latency;
+    bus_outcome(debugger, bus_word, bus_value, access >= first_served,
+                static_cast<long>(access) - static_cast<long>(first_served), "ndmreset");
+    wait_parked(sim, debugger);
+    ++probes;
   }
 }
 
@@ -169,60 +351,79 @@ void stop(Sim &sim, unsigned cluster) {
   throw TestFailure(format("cluster %u denied every stop request", cluster));
 }
 
-void wait_available(Sim &sim, Debugger &debugger, unsigned hart) {
-  debugger.select(hart);
-  sim.wait([&] { return !(debugger.status() & kAllUnavail); }, kAvailableLimit,
-           format("hart %u to read as available", hart));
-}
-
-// Block reset: every access in every cycle after the reset ends. The debug
-// module is reset too, so its access is the dmactive write that must come
-// first, and a halt request cannot survive the reset.
-void sweep_block_reset(Sim &sim, Outcomes &outcomes) {
-  Debugger debugger(sim);
-  const unsigned last = kBuild.clusters - 1;
-  const uint32_t bus_word = tcdm_base(0) + kBusWordOffset;
-  const uint32_t bus_value = 0xB10C0000u | (sim.env.random.word() & 0xFFFF);
-  debugger.activate();
-  if (debugger.sb_write(bus_word, bus_value)) throw TestFailure("the system bus write before the resets failed");
-
-  for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay <= kBlockResetSkew + kSkewMargin; ++delay) {
-      const std::string when = format("%u cycles after the block reset", delay);
-      sim.assert_reset();
-      sim.run(Sim::kResetCycles);
-      sim.release_reset();
-      sim.run(delay);
-      switch (access) {
-        case Access::kHostRegister:
-          host_register_read(sim, kDramBase, when.c_str());
-          break;
-        case Access::kDoorbell:
-          doorbell_write(sim, last, when.c_str());
-          break;
-        case Access::kDebug:
-          debugger.write(kDmControl, kDmActive);
-          if (!(debugger.read(kDmControl) & kDmActive)) {
-            throw TestFailure(format("dmactive written %s does not read back set", when.c_str()));
-          }
-          break;
-        case Access::kBus:
-          debugger.activate();
-          bus_read(debugger, bus_word, bus_value, outcomes, when.c_str());
-          break;
-        case Access::kQChannel:
-          qchannel_probe(sim, last, outcomes, when.c_str());
-          break;
-      }
-      ++outcomes.accesses;
-    }
+// QACCEPTn rises a fixed number of cycles after QREQn
+void check_accept_rise(Sim &sim, unsigned cluster, uint64_t exit) {
+  sim.wait([&] { return sim.qchannel.state(cluster) == QState::kRun; }, 2000, "QACCEPTn to rise");
+  if (sim.qchannel.last_change(cluster) != exit + kExitAcceptRise) {
+    throw TestFailure(format("QACCEPTn rose %llu cycles after QREQn, expected %u",
+                             cycle_count(sim.qchannel.last_change(cluster) - exit), kExitAcceptRise));
   }
 }
 
-// ndmreset: the harts of every cluster park in WFI, and the last one has a
-// halt request, so it halts at BOOT_ADDR when its cluster leaves reset. A
-// command to it is refused with cmderr 4 until then.
-void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
+// Q-channel exit of the last cluster while the others stay parked
+void sweep_qchannel_exit(Sim &sim, Debugger &debugger, uint32_t entry, uint32_t bus_word, uint32_t bus_value,
+                         unsigned &probes) {
+  const unsigned cluster = kBuild.clusters - 1;
+  const unsigned hart = cluster * kBuild.cores;
+
+  for (unsigned late = 0; late < 4; ++late) {
+    stop(sim, cluster);
+    debugger.request_halt(hart);
+
+    // Host registers are not in the cluster, so a read in cycle X completes
+    const uint64_t exit = sim.env.cycle + 2;
+    run_to(sim, exit - 1);
+    sim.apb.start(false, kApbBootAddr, 0);
+    sim.step();
+    sim.qchannel.release(cluster);
+    sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "a BOOT_ADDR read in cycle X");
+    const Timed boot{sim.apb.result(), sim.env.cycle - 1};
+    expect_done(boot, exit, "a BOOT_ADDR read in cycle X");
+    if (boot.result.data != entry) throw TestFailure(format("BOOT_ADDR read 0x%08x in cycle X", boot.result.data));
+
+    command_probe(sim, debugger, hart, entry, exit + kExitHalted - 2 + late, exit + kExitHalted, "a Q-channel exit");
+    check_accept_rise(sim, cluster, exit);
+    wait_parked(sim, debugger);
+    probes += 2;
+  }
+
+  for (unsigned late = 0; late < 3; ++late) {
+    stop(sim, cluster);
+    debugger.request_halt(hart);
+    const uint64_t exit = sim.env.cycle + 1;
+    run_to(sim, exit);
+    sim.qchannel.release(cluster);
+    const uint64_t released = exit + kExitHalted - 1;
+    status_probe(sim, debugger, hart, released - 1 + late, released, "a Q-channel exit");
+    check_accept_rise(sim, cluster, exit);
+    wait_parked(sim, debugger);
+    ++probes;
+  }
+
+  // The read is made while the cluster is stopped, and QREQn rises so that
+  // it reaches the port queue from cycle X+1 to X+4
+  const unsigned latency = bus_latency(cluster);
+  debugger.sb_configure(kSbReadOnAddr);
+  for (int early = -2; early < 2; ++early) {
+    stop(sim, cluster);
+    const Timed address = apb_at(sim, sim.env.cycle + 1, true, kApbDmiBase + 4 * kDmSbAddress0, bus_word);
+    const uint64_t access = address.done - kDmiAnswer;
+    const uint64_t exit = static_cast<uint64_t>(static_cast<int64_t>(access + latency - kExitRelease) + early);
+    run_to(sim, exit);
+    sim.qchannel.release(cluster);
+    const long offset = static_cast<long>(access) - static_cast<long>(exit + kExitRelease - latency);
+    bus_outcome(debugger, bus_word, bus_value, offset >= 0, offset, "a Q-channel exit");
+    check_accept_rise(sim, cluster, exit);
+    wait_parked(sim, debugger);
+    ++probes;
+  }
+}
+
+std::string test_reset_skew(Sim &sim, const Options &options) {
+  start(sim, 3000000);
+  unsigned probes = 0;
+  sweep_block_reset(sim, probes);
+
   Debugger debugger(sim);
   debugger.activate();
   ProgramRun run(sim, program_path(options, "top/debug_target"), false);
@@ -231,105 +432,15 @@ void sweep_ndmreset(Sim &sim, const Options &options, Outcomes &outcomes) {
   const uint32_t entry = run.program.image.entry;
   run.boot(all_harts());
 
-  const unsigned last = kBuild.harts() - 1;
-  const unsigned last_cluster = kBuild.clusters - 1;
-  const uint32_t bus_word = tcdm_base(0) + kBusWordOffset;
+  const uint32_t bus_word = tcdm_base(kBuild.clusters - 1) + kBusWordOffset;
   const uint32_t bus_value = 0x0DB00000u | (sim.env.random.word() & 0xFFFF);
   if (debugger.sb_write(bus_word, bus_value)) throw TestFailure("the system bus write before the resets failed");
+  wait_parked(sim, debugger);
 
-  for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay <= kNdmresetSkew + kSkewMargin; ++delay) {
-      const std::string when = format("%u cycles after ndmreset cleared", delay);
-      const bool halting = access == Access::kDebug;
-      if (halting) debugger.request_halt(last);
-      debugger.set_ndmreset(true, halting ? kHaltReq : 0);
-      sim.run(8);
-      debugger.set_ndmreset(false, halting ? kHaltReq : 0);
-      sim.run(delay);
-      const Target reset_target{last_cluster, last, entry, bus_word, bus_value};
-      probe_after_cluster_reset(sim, debugger, access, reset_target, outcomes, when.c_str());
-      ++outcomes.accesses;
-      for (unsigned c = 0; c < kBuild.clusters; ++c) wait_available(sim, debugger, c * kBuild.cores);
-    }
-  }
-}
-
-// Q-channel exit: the last cluster is stopped and restarted while every
-// other core loads from its shared memory without pause. Each load returns
-// the pattern or faults (counted by the program), and the accesses of the
-// sweep are made after QREQn rises.
-void sweep_qchannel_exit(Sim &sim, const Options &options, Outcomes &outcomes, uint64_t &remote_loads) {
-  Debugger debugger(sim);
-  debugger.activate();
-  ProgramRun run(sim, program_path(options, "top/mesh_stop"), false);
-  const Program &program = run.program;
-  const uint32_t entry = program.image.entry;
-  const unsigned target = kBuild.clusters - 1;
-  const unsigned target_hart = target * kBuild.cores;
-  const unsigned loaders = target * kBuild.cores;
-  const uint32_t records = program.symbol("stop_records");
-  const uint32_t checked = program.symbol("stop_target_checked");
-  auto total = [&](unsigned field) {
-    uint64_t sum = 0;
-    for (unsigned hart = 0; hart < loaders; ++hart) sum += sim.dram.read32(records + 16 * hart + 4 * field);
-    return sum;
-  };
-  const uint32_t bus_word = tcdm_base(target) + kStopRegionOffset;
-  run.boot(all_harts());
-  sim.wait([&] { return sim.dram.read32(program.symbol("stop_target_ready")) != 0; }, 400000,
-           "the target cluster's region");
-  sim.wait([&] { return total(0) >= 16 * loaders; }, 400000, "remote loads from every loader");
-
-  for (Access access : kAccesses) {
-    for (unsigned delay = 0; delay <= kExitSkew + kSkewMargin; ++delay) {
-      const std::string when = format("%u cycles after QREQn rose", delay);
-      stop(sim, target);
-      const bool halting = access == Access::kDebug;
-      if (halting) debugger.request_halt(target_hart);
-      sim.dram.write32(checked, 0);
-      const uint64_t exit = sim.env.cycle;
-      sim.qchannel.release(target);
-      sim.run(delay);
-      if (access == Access::kQChannel) {
-        sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
-      }
-      const Target restart_target{target, target_hart, entry, bus_word, kStopPattern};
-      probe_after_cluster_reset(sim, debugger, access, restart_target, outcomes, when.c_str());
-      ++outcomes.accesses;
-      if (access != Access::kQChannel) {
-        sim.wait([&] { return sim.qchannel.state(target) == QState::kRun; }, 2000, "QACCEPTn to rise");
-        if (sim.qchannel.last_change(target) != exit + kExitAcceptRise) {
-          throw TestFailure(format("QACCEPTn rose %llu cycles after QREQn, expected %u",
-                                   static_cast<unsigned long long>(sim.qchannel.last_change(target) - exit),
-                                   kExitAcceptRise));
-        }
-      }
-      sim.wait([&] { return sim.dram.read32(checked) != 0; }, 400000,
-               "the target cluster's check of its region after the restart");
-      const uint64_t loads = total(0);
-      sim.wait([&] { return total(0) >= loads + loaders; }, 100000, "remote loads after the restart");
-    }
-  }
-
-  sim.dram.write32(program.symbol("stop_release"), 1);
-  run.finish_passed(400000);
-  if (total(2) != 0) {
-    throw TestFailure(format("%llu remote loads returned a wrong value", static_cast<unsigned long long>(total(2))));
-  }
-  remote_loads = total(0);
-}
-
-std::string test_reset_skew(Sim &sim, const Options &options) {
-  start(sim, 6000000);
-  Outcomes outcomes;
-  uint64_t remote_loads = 0;
-  sweep_block_reset(sim, outcomes);
-  sweep_ndmreset(sim, options, outcomes);
-  sweep_qchannel_exit(sim, options, outcomes, remote_loads);
-  return format("cycles 0 to %u after the block reset and ndmreset, 0 to %u after QREQn rose: %s, %llu remote loads, "
-                "cycles=%llu",
-                kBlockResetSkew + kSkewMargin, kExitSkew + kSkewMargin, outcomes.text().c_str(),
-                static_cast<unsigned long long>(remote_loads), static_cast<unsigned long long>(sim.env.cycle));
+  sweep_ndmreset(sim, debugger, entry, bus_word, bus_value, probes);
+  sweep_qchannel_exit(sim, debugger, entry, bus_word, bus_value, probes);
+  return format("%u probes on both sides of each switch, system bus path %u cycles to cluster %u, cycles=%llu", probes,
+                bus_latency(kBuild.clusters - 1), kBuild.clusters - 1, cycle_count(sim.env.cycle));
 }
 
 const RegisterTests registered({
