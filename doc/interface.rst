@@ -1953,16 +1953,12 @@ says.
 In the cycles in which a cluster's parts disagree, its ports behave as
 follows:
 
-* Mesh requests from other clusters, the DMA and the system bus are answered
-  with an error response in every cycle in which the cluster reset is
-  asserted. In the cycle in which the cluster reset has been released and
-  the unit resets have not, a request is taken and served as usual. Its
-  shared-memory access is granted no earlier than the next cycle, when the
-  shared memory has left reset.
 * A hart is unavailable to the debug module exactly while its core's unit
-  reset is asserted, and while ``ndmreset`` is set. In the first cycle of a
-  Q-channel stop, the cores still run and answer the debug module, and that
-  cycle's effects are discarded with the rest of the core.
+  reset is asserted, and while ``ndmreset`` is set. A hart with a halt
+  request whose unit reset is released in cycle R reads as running in R
+  and as halted from R+1. In the first cycle of a Q-channel stop, the
+  cores still run and answer the debug module, and that cycle's effects
+  are discarded with the rest of the core.
 * In the first cycle of an ``ndmreset`` or a Q-channel stop, the network
   interface takes no request from the cluster's own units and delivers no
   response to them. The units run for that one cycle and are then reset.
@@ -1971,6 +1967,83 @@ follows:
   and ``o_pready`` is low in every cycle of the block reset. ``ndmreset``
   and a Q-channel stop change none of them, apart from the Q-channel
   handshake itself.
+* A core in its unit reset counts as not started for the Q-channel. After a
+  block reset with ``FETCH_EN`` set, a request whose ``QREQn`` falls in
+  cycle E is therefore accepted, and the cores start after the exit. One
+  that falls in E+1 is decided in E+2, when the cores are about to boot,
+  and is denied.
+
+A mesh request is served or refused by the serving network interface in
+the cycle in which it reaches the head of the NI's port queue. If the
+cluster reset, as the network interface sees it, is asserted in that cycle,
+the request gets an error response. Otherwise it is taken and served, and
+its shared-memory access is granted once the shared memory has left its
+unit reset. A reset that starts later cuts the access off as the protocol
+rules of the network interface describe. This holds for requests from
+other clusters' cores, vector units and DMA and from the system bus alike.
+
+The number of cycles a request takes to get there is fixed on a mesh with
+no other traffic. A request offered in cycle s by a network interface or
+the memory tile to its link, with a credit available, is on the link in
+s+1. Each router on its way takes two cycles, the routers at both ends
+included, and the serving NI takes one cycle to buffer the flit and one to
+queue the access. With h routers on the path, the request reaches the head
+of the port queue in cycle s + 3 + 2h. The memory tile sits at router
+(0,0), so h is 1 + x + y for the cluster at (x, y). A system bus access
+leaves the debug module's request register one cycle after the access phase
+that starts it, so s is t+1 and the head of the port queue is reached in
+t + 4 + 2h.
+
+In the table below, an access is counted from cycle t, the first cycle of
+the APB access phase that makes it (``PSEL`` and ``PENABLE`` high). The APB
+slave answers a host register access in that cycle when it is out of reset,
+and a DMI access one cycle later. Each entry gives the first cycle t from
+which the access gets its normal outcome. Before it, the access gets the
+outcome given in the last column.
+
+.. list-table:: First access served after a reset
+   :header-rows: 1
+
+   * - Access
+     - Block reset
+     - ``ndmreset``
+     - Q-channel exit
+     - Outcome before
+   * - Host register, ``DOORBELL`` or DMI register access
+     - E
+     - any
+     - any
+     - ``o_pready`` low until E
+   * - Abstract command to a hart with a halt request
+     - not applicable
+     - E+3
+     - X+5
+     - ``cmderr`` 4
+   * - System bus access to the shared memory of a cluster h routers away
+     - any
+     - E-3-2h
+     - X-1-2h
+     - ``sberror`` 2
+   * - AXI transfer
+     - E
+     - any
+     - any
+     - no valid from cycle 1 to E-1
+
+The debug module is reset with the block, so after a block reset a halt
+request cannot be pending, and every system bus access the host can make
+after cycle E reaches the cluster after its cluster reset has ended. As an
+example, take the last cluster of the large build, at (1,1) with h = 3. A
+system bus read whose ``sbaddress0`` write has its access phase in cycle
+X-7 is served after a Q-channel exit, and one in X-8 gets ``sberror`` 2.
+A doorbell written in cycle E after a block reset raises QACTIVE in cycle
+E+3.
+
+The host makes ``ndmreset`` with two ``dmcontrol`` writes. Each DMI access
+takes an APB transfer of three cycles, so back-to-back writes give the
+shortest pulse the ports can make, three cycles. Shorter pulses cannot be
+made at the ports, but the cycles in the first table hold for a pulse of
+any length.
 
 Power
 -----
