@@ -1,8 +1,10 @@
 // Power controller of a four-core cluster: Q-channel, reset sequencing and gate rules
 //
-// The SoC power controller is held to the AMBA handshake, and the cluster
-// reset register is modelled as the cluster builds it, with ndmreset and the
-// network interface's hold as a free second source. Every unit input is free.
+// The SoC power controller is held to the AMBA handshake. The cluster reset
+// register and the unit reset register one cycle behind it are modelled as
+// the cluster builds them, with ndmreset and the network interface's hold as
+// a free second source, so resets of any length, one and two cycles
+// included, meet every state. Every unit input is free.
 module fm_power_formal
   import fm_pkg::*;
 #(
@@ -59,14 +61,19 @@ module fm_power_formal
   logic cluster_rst_req;
   logic clocks_stopped;
   logic cluster_rst_n_r;
-  logic cluster_rst_n;
+  logic unit_rst_n_r;
+  logic unit_rst_n;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cluster_rst_n_r <= 1'b0;
     else cluster_rst_n_r <= !(cluster_rst_req || i_other_reset);
   end
 
-  assign cluster_rst_n = cluster_rst_n_r && i_rst_n;
+  // The unit register has no reset of its own, and the block reset enters
+  // through the AND
+  always_ff @(posedge i_clk) unit_rst_n_r <= cluster_rst_n_r;
+
+  assign unit_rst_n = unit_rst_n_r && i_rst_n;
 
   fm_power #(
       .CORES       (CORES),
@@ -76,7 +83,7 @@ module fm_power_formal
   ) u_power (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
-      .i_cluster_rst_n     (cluster_rst_n),
+      .i_cluster_rst_n     (unit_rst_n),
       .i_core_busy         (i_core_busy),
       .i_core_sleeping     (i_core_sleeping),
       .i_core_waiting      (i_core_waiting),
@@ -128,8 +135,10 @@ module fm_power_formal
   logic qreq_n_2_r;
   logic qreq_n_3_r;
   logic deny_cause_r;
-  logic cluster_rst_n_prev_r;
+  logic unit_rst_n_prev_r;
   logic [3:0] reset_run_r;
+  logic [2:0] exit_age_r;
+  logic exit_other_r;
   logic [PENDING_W-1:0] pending_r;
   logic drain_seen_r;
   logic deny_seen_r;
@@ -155,11 +164,24 @@ module fm_power_formal
     qreq_n_2_r <= qreq_n_r;
     qreq_n_3_r <= qreq_n_2_r;
     deny_cause_r <= deny_cause;
-    cluster_rst_n_prev_r <= cluster_rst_n;
+    unit_rst_n_prev_r <= unit_rst_n;
 
     // Cycles of cluster reset with the clocks running, saturating
-    if (cluster_rst_n || clocks_stopped) reset_run_r <= '0;
+    if (unit_rst_n || clocks_stopped) reset_run_r <= '0;
     else if (reset_run_r != '1) reset_run_r <= reset_run_r + 1'b1;
+
+    // Cycles since the first cycle X with QREQn high after a stop, and
+    // whether ndmreset or the hold was up in X to X+2
+    if (!i_rst_n) begin
+      exit_age_r   <= '0;
+      exit_other_r <= 1'b0;
+    end else if (i_qreq_n && !qreq_n_r && !qaccept_n) begin
+      exit_age_r   <= 3'd1;
+      exit_other_r <= i_other_reset;
+    end else if (exit_age_r != 3'd0 && exit_age_r != 3'd7) begin
+      exit_age_r <= exit_age_r + 1'b1;
+      if (exit_age_r < 3'd3) exit_other_r <= exit_other_r || i_other_reset;
+    end
 
     // Cycles a request has waited for its answer, saturating
     if (!i_rst_n || i_qreq_n || !qaccept_n || qdeny) pending_r <= '0;
@@ -239,17 +261,30 @@ module fm_power_formal
   assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_RESET ||
                    (count < COUNT_W'(RESET_CYCLES) && reset_run_r >= 4'(count) &&
                     u_power.reset_req_r &&
-                    pending_r <= PENDING_W'(DRAIN_LIMIT + 1) + PENDING_W'(count) &&
-                    (!cluster_rst_n || pending_r <= PENDING_W'(DRAIN_LIMIT))));
+                    pending_r <= PENDING_W'(DRAIN_LIMIT + 2) + PENDING_W'(count) &&
+                    (!cluster_rst_n_r || pending_r <= PENDING_W'(DRAIN_LIMIT)) &&
+                    (!unit_rst_n || pending_r <= PENDING_W'(DRAIN_LIMIT + 1))));
 
   a_lemma_gate :
   assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_GATE ||
                    (reset_run_r >= 4'(RESET_CYCLES) && u_power.reset_req_r &&
-                    pending_r <= PENDING_W'(DRAIN_LIMIT + RESET_CYCLES + 1)));
+                    pending_r <= PENDING_W'(DRAIN_LIMIT + RESET_CYCLES + 2)));
 
   a_lemma_exit :
   assert property (@(posedge i_clk) !reset_seen_r || qstate != QSTATE_EXIT ||
-                   count < COUNT_W'(EXIT_CYCLES));
+                   (count < COUNT_W'(EXIT_CYCLES) && qreq_n_r));
+
+  a_lemma_outputs :
+  assert property (@(posedge i_clk) !reset_seen_r ||
+                   (qaccept_n == !(qstate inside {QSTATE_STOPPED, QSTATE_EXIT}) &&
+                    u_power.reset_req_r ==
+                        (qstate inside {QSTATE_RESET, QSTATE_GATE, QSTATE_STOPPED, QSTATE_EXIT}) &&
+                    clocks_stopped == (qstate inside {QSTATE_GATE, QSTATE_STOPPED})));
+
+  a_lemma_exit_age :
+  assert property (@(posedge i_clk) !reset_seen_r ||
+                   ((exit_age_r != 3'd1 || qstate == QSTATE_EXIT) &&
+                    (!(exit_age_r inside {3'd2, 3'd3}) || qstate == QSTATE_RUN)));
 
   a_lemma_drain_seen :
   assert property (@(posedge i_clk) !reset_seen_r ||
@@ -282,7 +317,7 @@ module fm_power_formal
 
   // Reset sequencing
   a_stopped_in_reset :
-  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || (cluster_rst_req && !cluster_rst_n));
+  assert property (@(posedge i_clk) !past_valid_r || qaccept_n || (cluster_rst_req && !unit_rst_n));
 
   a_reset_before_gate :
   assert property (@(posedge i_clk) !past_valid_r || !clocks_stopped || stopped_r ||
@@ -293,41 +328,62 @@ module fm_power_formal
                    (stopped_r && !stopped_2_r));
 
   a_clocks_before_release :
-  assert property (@(posedge i_clk) !past_valid_r || !cluster_rst_n || cluster_rst_n_prev_r ||
+  assert property (@(posedge i_clk) !past_valid_r || !unit_rst_n || unit_rst_n_prev_r ||
                    !stopped_r);
+
+  // Exit: clocks from X+1, the cluster register released in X+3 and the
+  // unit registers in X+4 unless ndmreset or the hold was up in X to X+2
+  a_exit_clocks :
+  assert property (@(posedge i_clk) !reset_seen_r || exit_age_r != 3'd1 || !clocks_stopped);
+
+  a_exit_cluster_held :
+  assert property (@(posedge i_clk) !reset_seen_r || !(exit_age_r inside {3'd1, 3'd2}) ||
+                   !cluster_rst_n_r);
+
+  a_exit_cluster_release :
+  assert property (@(posedge i_clk) !reset_seen_r || exit_age_r != 3'd3 || exit_other_r ||
+                   cluster_rst_n_r);
+
+  a_exit_units_held :
+  assert property (@(posedge i_clk) !reset_seen_r || !(exit_age_r inside {3'd1, 3'd2, 3'd3}) ||
+                   !unit_rst_n);
+
+  a_exit_units_release :
+  assert property (@(posedge i_clk) !reset_seen_r || exit_age_r != 3'd4 || exit_other_r ||
+                   !i_rst_n || unit_rst_n);
 
   // Clock-gate rules: a unit out of reset is gated only when idle with no
   // request at its input, every enable is on through a reset until the
   // clocks stop, and every enable is off while they are stopped
   for (genvar core = 0; core < CORES; core++) begin : g_core
     a_core_gated_idle :
-    assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || core_clk_en[core] ||
+    assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || core_clk_en[core] ||
                      ((!i_core_busy[core] || (i_core_waiting[core] && i_core_quiet[core])) &&
                       !i_core_rsp_valid[core] && !i_core_irq[core]));
 
     a_vector_gated_idle :
-    assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || vector_clk_en[core] ||
+    assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || vector_clk_en[core] ||
                      (i_vector_idle[core] && !i_vq_valid[core]));
   end
 
   a_dma_gated_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || dma_clk_en ||
+  assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || dma_clk_en ||
                    (!i_dma_busy && !i_dma_request));
 
   a_icache_gated_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || icache_clk_en ||
+  assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || icache_clk_en ||
                    (!i_icache_busy && !i_icache_request));
 
   a_tcdm_gated_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || tcdm_clk_en ||
+  assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || tcdm_clk_en ||
                    (!i_tcdm_busy && !i_tcdm_request));
 
   a_periph_gated_idle :
-  assert property (@(posedge i_clk) !i_rst_n || !cluster_rst_n || periph_clk_en ||
+  assert property (@(posedge i_clk) !i_rst_n || !unit_rst_n || periph_clk_en ||
                    (!i_periph_busy && !i_periph_request));
 
   a_reset_clocked :
-  assert property (@(posedge i_clk) !i_rst_n || cluster_rst_n || clocks_stopped ||
+  assert property (@(posedge i_clk) !i_rst_n || unit_rst_n || clocks_stopped ||
                    ((core_clk_en == '1) && (vector_clk_en == '1) && dma_clk_en && icache_clk_en &&
                     tcdm_clk_en && periph_clk_en));
 
@@ -356,11 +412,14 @@ module fm_power_formal
                   pending_r >= PENDING_W'(DRAIN_LIMIT));
 
   c_core_gated :
-  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !core_clk_en[0] &&
-                  core_clk_en[1]);
+  cover property (@(posedge i_clk) past_valid_r && unit_rst_n && !core_clk_en[0] && core_clk_en[1]);
+
+  c_exit_release :
+  cover property (@(posedge i_clk) past_valid_r && exit_age_r == 3'd4 && !exit_other_r &&
+                  unit_rst_n);
 
   c_units_gated :
-  cover property (@(posedge i_clk) past_valid_r && cluster_rst_n && !clocks_stopped &&
+  cover property (@(posedge i_clk) past_valid_r && unit_rst_n && !clocks_stopped &&
                   !vector_clk_en[0] && !dma_clk_en && !icache_clk_en && !tcdm_clk_en &&
                   !periph_clk_en);
 

@@ -48,7 +48,7 @@ module tb_power;
 
   // DUT
   logic rst_n;
-  logic cluster_rst_n;
+  logic unit_rst_n;
   logic [CORES-1:0] core_busy;
   logic [CORES-1:0] core_sleeping;
   logic [CORES-1:0] core_waiting;
@@ -96,7 +96,7 @@ module tb_power;
   ) u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
-      .i_cluster_rst_n     (cluster_rst_n),
+      .i_cluster_rst_n     (unit_rst_n),
       .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
       .i_core_waiting      (core_waiting),
@@ -137,16 +137,21 @@ module tb_power;
       .o_clocks_stopped    (clocks_stopped)
   );
 
-  // Cluster reset register, as the cluster builds it
+  // Cluster reset register and a unit reset register one cycle behind it,
+  // as the cluster builds them. The unit register has no reset of its own,
+  // and the block reset enters through the AND.
   logic ndmreset;
   logic cluster_rst_n_r;
+  logic unit_rst_n_r;
 
   always_ff @(posedge clk) begin
     if (!rst_n) cluster_rst_n_r <= 1'b0;
     else cluster_rst_n_r <= !(cluster_rst_req || ndmreset);
   end
 
-  assign cluster_rst_n = cluster_rst_n_r && rst_n;
+  always_ff @(posedge clk) unit_rst_n_r <= cluster_rst_n_r;
+
+  assign unit_rst_n = unit_rst_n_r && rst_n;
 
   // Test state
   int seed;
@@ -246,7 +251,7 @@ module tb_power;
   function automatic bit expect_deny();
     for (int core = 0; core < CORES; core++) begin
       if (mode[core] == MODE_RUN || mode[core] == MODE_HALTED) return 1'b1;
-      if (mode[core] == MODE_IDLE && fetch_enable[core] && cluster_rst_n) return 1'b1;
+      if (mode[core] == MODE_IDLE && fetch_enable[core] && unit_rst_n) return 1'b1;
       if (mode[core] == MODE_WAIT && rsp_valid_r[core]) return 1'b1;
       if (event_level[core] || halt_level[core] || wait_cancel[core] || posted_err[core])
         return 1'b1;
@@ -319,11 +324,11 @@ module tb_power;
     for (int core = 0; core < CORES; core++) begin
       response_arrives[core] = inflight[core] != 0 && !hold_responses && chance(150);
       error_arrives[core] = chance(100);
-      if (cluster_rst_n && events_on) begin
+      if (unit_rst_n && events_on) begin
         if (!event_level[core] && chance(2)) event_level[core] = 1'b1;
         if (!irq_level[core] && chance(1)) irq_level[core] = 1'b1;
       end
-      if (cluster_rst_n && debug_on) begin
+      if (unit_rst_n && debug_on) begin
         if (!halt_level[core] && mode[core] != MODE_HALTED && chance(1)) halt_level[core] = 1'b1;
         if (mode[core] == MODE_HALTED) begin
           if (halt_level[core] && chance(50)) halt_level[core] = 1'b0;
@@ -338,7 +343,7 @@ module tb_power;
 
   // Core models advance on their own enabled edges
   task automatic core_edge(input int core);
-    if (!cluster_rst_n_sampled) begin
+    if (!unit_rst_n_sampled) begin
       mode[core] = MODE_IDLE;
       inflight[core] = 0;
       vq_pending[core] = 1'b0;
@@ -387,7 +392,7 @@ module tb_power;
 
   // A unit with one request line and a work count
   task automatic simple_edge(input int unit, ref bit request, ref int work);
-    if (!cluster_rst_n_sampled) begin
+    if (!unit_rst_n_sampled) begin
       request = 1'b0;
       work = 0;
       reset_seen[unit] = 1'b1;
@@ -400,7 +405,7 @@ module tb_power;
   endtask
 
   task automatic dma_edge();
-    if (!cluster_rst_n_sampled) begin
+    if (!unit_rst_n_sampled) begin
       dma_request_r = 1'b0;
       dma_queued = 0;
       dma_work = 0;
@@ -431,8 +436,11 @@ module tb_power;
   int release_delay;
   int reset_edges;
   bit all_off_prev;
-  bit cluster_rst_n_prev;
+  bit unit_rst_n_prev;
+  bit cluster_rst_n_r_prev;
   bit exit_release_pending;
+  int exit_cycles;
+  bit exit_held;
 
   task automatic controller_reset();
     phase = PHASE_RUN;
@@ -451,6 +459,20 @@ module tb_power;
     phase_cycles++;
 
     if (!qaccept_n && qdeny) fail("QACCEPTn low and QDENY high together");
+
+    // Without ndmreset, the exit releases the cluster register in X+3 and the
+    // unit registers in X+4, counted from the first cycle X with QREQn high
+    if (exit_release_pending) begin
+      exit_cycles++;
+      if (ndmreset) exit_held = 1'b1;
+      if (!exit_held && cluster_rst_n_r && !cluster_rst_n_r_prev &&
+          exit_cycles != EXIT_CYCLES + 2) begin
+        fail($sformatf("cluster reset released %0d cycles after QREQn rose", exit_cycles));
+      end
+      if (!exit_held && unit_rst_n != (exit_cycles >= EXIT_CYCLES + 3)) begin
+        fail($sformatf("unit reset %0b %0d cycles after QREQn rose", unit_rst_n, exit_cycles));
+      end
+    end
 
     unique case (phase)
       PHASE_RUN: begin
@@ -482,7 +504,7 @@ module tb_power;
       end
       PHASE_ACCEPTING: begin
         if (qdeny) fail("QDENY after a drained request without a deny cause");
-        if (!cluster_rst_n && all_enables(1'b1)) reset_edges++;
+        if (!unit_rst_n && all_enables(1'b1)) reset_edges++;
         if (!qaccept_n) begin
           if (!all_off_prev || !all_enables(1'b0)) fail("QACCEPTn fell before every clock stopped");
           if (reset_edges < RESET_CYCLES) begin
@@ -503,12 +525,14 @@ module tb_power;
       PHASE_STOPPED: begin
         if (qaccept_n || qdeny) fail("cluster left Q_STOPPED while QREQn is low");
         if (!all_enables(1'b0)) fail("a clock runs while the cluster is stopped");
-        if (cluster_rst_n) fail("cluster out of reset while stopped");
+        if (unit_rst_n) fail("cluster out of reset while stopped");
         gated_cycles++;
         if (qreq_n) begin
           phase = PHASE_EXIT;
           phase_cycles = 0;
           exit_release_pending = 1'b1;
+          exit_cycles = 0;
+          exit_held = ndmreset;
           for (int unit = 0; unit < UNITS; unit++) reset_seen[unit] = 1'b0;
         end
       end
@@ -550,7 +574,7 @@ module tb_power;
     endcase
 
     // Clocks must run for a cycle before the exit releases the reset
-    if (exit_release_pending && cluster_rst_n && !cluster_rst_n_prev) begin
+    if (exit_release_pending && unit_rst_n && !unit_rst_n_prev) begin
       exit_release_pending = 1'b0;
       for (int unit = 0; unit < UNITS; unit++) begin
         if (!reset_seen[unit])
@@ -602,7 +626,7 @@ module tb_power;
   // Enables against the rules, then the units take their edges. The models
   // move one time step after the edge, so the DUT samples the old values.
   bit enable_sampled[UNITS];
-  bit cluster_rst_n_sampled;
+  bit unit_rst_n_sampled;
 
   always @(posedge clk) begin
     cycle++;
@@ -616,7 +640,7 @@ module tb_power;
 
       for (int unit = 0; unit < UNITS; unit++) begin
         bit expected;
-        expected = (expect_demand(unit) || !cluster_rst_n) && !clocks_stopped;
+        expected = (expect_demand(unit) || !unit_rst_n) && !clocks_stopped;
         if (unit_enable(unit) != expected) begin
           fail($sformatf("unit %0d enable %0b, expected %0b", unit, unit_enable(unit), expected));
         end
@@ -636,9 +660,10 @@ module tb_power;
     end
 
     all_off_prev = all_enables(1'b0);
-    cluster_rst_n_prev = cluster_rst_n;
+    unit_rst_n_prev = unit_rst_n;
+    cluster_rst_n_r_prev = cluster_rst_n_r;
     for (int unit = 0; unit < UNITS; unit++) enable_sampled[unit] = unit_enable(unit);
-    cluster_rst_n_sampled = cluster_rst_n;
+    unit_rst_n_sampled = unit_rst_n;
     #1;
     model_edge();
   end
@@ -657,9 +682,9 @@ module tb_power;
       rsp_next[core] = rsp_valid_r[core];
       cancel_next[core] = rsp_cancel_r[core];
       if (rsp_valid_r[core]) begin
-        if (enable_sampled[core] || !cluster_rst_n_sampled) rsp_next[core] = 1'b0;
+        if (enable_sampled[core] || !unit_rst_n_sampled) rsp_next[core] = 1'b0;
       end else begin
-        rsp_next[core] = cluster_rst_n_sampled && (answer_now || cancel_now);
+        rsp_next[core] = unit_rst_n_sampled && (answer_now || cancel_now);
         cancel_next[core] = cancel_now;
       end
     end
@@ -667,7 +692,7 @@ module tb_power;
     for (int core = 0; core < CORES; core++) begin
       if (enable_sampled[core]) core_edge(core);
       if (enable_sampled[CORES+core]) begin
-        if (!cluster_rst_n_sampled) begin
+        if (!unit_rst_n_sampled) begin
           vector_work[core] = 0;
           reset_seen[CORES+core] = 1'b1;
         end else if (vq_pending[core]) begin
@@ -686,7 +711,7 @@ module tb_power;
     for (int core = 0; core < CORES; core++) begin
       rsp_valid_r[core]  = rsp_next[core];
       rsp_cancel_r[core] = cancel_next[core];
-      if (!cluster_rst_n_sampled) begin
+      if (!unit_rst_n_sampled) begin
         event_level[core] = 1'b0;
         irq_level[core]   = 1'b0;
       end
@@ -766,7 +791,7 @@ module tb_power;
 
   // Puts every started core on a quiet wait load and lets the units idle
   task automatic park_cores();
-    while (!cluster_rst_n) step();
+    while (!unit_rst_n) step();
     wait_cycles(2);
     quiesce();
     for (int core = 0; core < CORES; core++) begin
@@ -803,7 +828,7 @@ module tb_power;
     stop_and_restart("barrier stop");
 
     // First cycle after the reset ends: every core boots at once
-    while (!cluster_rst_n) step();
+    while (!unit_rst_n) step();
     for (int core = 0; core < CORES; core++) begin
       if (mode[core] != MODE_IDLE) fail("barrier: core kept its state over the stop");
     end
@@ -950,9 +975,19 @@ module tb_power;
     release_request();
     wait_run();
 
-    // Cores about to boot count as awake
+    // The cores stay in their unit resets for two cycles after the block
+    // reset and count as not started, so a request in the first cycle is
+    // accepted even with FETCH_EN set
     fetch_enable = '1;
     block_reset(16);
+    request_stop();
+    expect_answer("request in the first cycle after block reset, FETCH_EN set", ANSWER_ACCEPT);
+    release_request();
+    wait_run();
+
+    // Cores out of reset and about to boot count as awake
+    block_reset(16);
+    while (!unit_rst_n) step();
     request_stop();
     expect_answer("request while the cores boot", ANSWER_DENY);
     release_request();
@@ -1046,7 +1081,7 @@ module tb_power;
       enabled_cycles[unit] = 0;
     end
     all_off_prev = 1'b0;
-    cluster_rst_n_prev = 1'b0;
+    unit_rst_n_prev = 1'b0;
     controller_reset();
     rst_n = 1'b0;
     wait_cycles(20);
