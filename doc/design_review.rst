@@ -130,9 +130,13 @@ list in the README repeats every row that is not yet covered.
        clocks run a cycle before the reset is released.
      - Top-level stop, rewrite boot code, restart in ``make test``;
        ``make formal-fm_power_qchannel`` (reset for four cycles with clocks
-       running before the gate, clocks on before the release)
-     - passes (top ``qchannel_stop`` with the cluster gates active, and the
-       proof)
+       running before the gate, clocks on before the release, cluster and
+       unit reset registers as built); ``make test-power`` (the exit
+       releases the cluster register in X+3 and the unit registers in
+       X+4); top ``reset_skew`` (a hart reads as unavailable in X+3 and
+       halts from X+5)
+     - passes (top ``qchannel_stop`` with the cluster gates active,
+       ``reset_skew`` on both builds, ``make test-power`` and the proof)
    * - DR-11
      - The strided range check in one stage needs a 16x16 multiply and a
        32-bit compare in 2.5 ns.
@@ -386,11 +390,17 @@ list in the README repeats every row that is not yet covered.
        one register. ``fm_cluster`` asserts that no unit register rises
        while the hold is up.
      - top ``reset_epoch``, ``reset_epoch_load``, ``reset_refill`` and
-       ``reset_ndmreset_traffic`` with the assertion on. The host cannot
-       make ``ndmreset`` shorter than three cycles, and there is no
-       cluster-level testbench to drive one or two.
-     - passes on both builds, with the assertion on. The one- and
-       two-cycle cases are not tested.
+       ``reset_ndmreset_traffic`` with the assertion on; top ``reset_skew``
+       (the three-cycle ``ndmreset`` of back-to-back ``dmcontrol`` writes,
+       which is the shortest the host can make because every DMI write
+       takes a three-cycle APB transfer, with commands and system bus reads
+       on both sides of the cycle the specification gives);
+       ``make formal-fm_power_qchannel`` (``ndmreset`` of any length, one
+       and two cycles included, through the cluster and unit reset
+       registers into the power controller)
+     - passes on both builds, in the proof and with the assertion on. A
+       one- or two-cycle pulse cannot be made at the ports, so the NI's
+       epoch and hold with such a pulse are covered only by the assertion.
    * - R-12
      - If the APB block took its reset from a register of its own, an
        access phase in the first cycle of the block reset could complete,
@@ -401,9 +411,12 @@ list in the README repeats every row that is not yet covered.
        keep taking ``i_rst_n`` directly, so ``o_pready`` stays low from the
        first cycle of the block reset.
      - top ``block_reset`` (PREADY low from the second cycle of the reset
-       to its end, an APB access in the first cycle after it)
-     - passes on both builds. The first cycle of the reset is not
-       probed.
+       to its end, an APB access in the first cycle after it); top
+       ``reset_skew`` (a ``BOOT_ADDR`` read with its access phase in cycle
+       0 of the block reset is held with ``o_pready`` low until E and
+       returns the reset value, reads in E-1 and E complete in E, and
+       ``o_pready`` is low in every cycle of five block resets)
+     - passes on both builds.
    * - R-13
      - ``sw a1, 0(a0)`` to the local shared memory retires at write-back
        while it still waits in the core's request queue. If the port holds

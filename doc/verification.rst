@@ -501,26 +501,29 @@ prints one result line, for example
      - DR-7
    * - ``reset_skew``
      - both
-     - Accesses in every cycle from the first one after a reset to 4 cycles
-       past the release of the cluster's unit resets (2 cycles after the
-       block reset and ``ndmreset``, 4 after QREQn rises, as in Interface
-       specification, Reset timing), one reset per access and cycle: a
-       ``BOOT_ADDR`` and ``ID``
-       read, a ``DOORBELL`` write to the last cluster, a debug access, a
-       system bus read of a shared-memory word written before the reset, and
-       a Q-channel request on the last cluster. This is done after the block
-       reset (the debug access is the ``dmactive`` write that must come
-       first), after ``ndmreset`` ends (every hart parked in WFI, the debug
-       access a ``dpc`` read of a hart with a halt request), and after QREQn
-       of the last cluster rises while every other core loads from that
-       cluster's shared memory (``mesh_stop``). Register accesses must
-       complete with the right value, the bus read must return the word or
-       ``sberror`` 2, the command must succeed with ``dpc`` at
-       ``BOOT_ADDR`` or give ``cmderr`` 4, the hart must then halt there,
-       and a Q-channel request must be answered, after which the cluster
-       runs again. QACCEPTn must rise exactly 2 cycles after QREQn, and no
-       remote load may hang or return a wrong value.
-     - DR-7, DR-10
+     - Accesses on both sides of the cycle at which each port switches
+       after a reset, as the Reset timing section of the Interface
+       specification gives it, on a quiet mesh with every hart parked in
+       WFI. After the block reset, a ``BOOT_ADDR`` read with its access
+       phase in cycle 0 is held until E and returns the reset value, reads
+       in E-1 and E complete in E, a ``DOORBELL`` write in E raises QACTIVE
+       in E+3, a ``dmactive`` write in E completes in E+1, and the first
+       system bus read is served. Every cycle of the five block resets is
+       checked for ``o_pready`` low and, from cycle 1, for the reset values
+       of the Q-channel, QACTIVE, ``o_irq`` and the AXI valids. After the
+       shortest ``ndmreset`` the host can make (three cycles), a ``dpc``
+       read of a hart with a halt request is made in E+2, E+3 and E+4, and
+       a system bus read of the last cluster is made inside the pulse, two
+       cycles on each side of the first one served. After a Q-channel exit
+       of the last cluster, a ``BOOT_ADDR`` read in X completes in X, the
+       ``dpc`` read is made in X+3 to X+6, ``dmstatus`` is read in X+3, X+4
+       and X+5 (unavailable, running, halted), and a system bus read made
+       while the cluster is stopped reaches the port queue from X+1 to X+4.
+       Each outcome must be the one the table gives for that cycle, and
+       QACCEPTn must rise exactly 2 cycles after QREQn. Moving any expected
+       cycle of the test by one makes it fail. Accesses under mesh traffic
+       have no fixed cycle and are left to the ``reset_*_traffic`` tests.
+     - DR-7, DR-10, R-11, R-12
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM
@@ -1594,7 +1597,12 @@ Verilator (see Simulation counterparts below). Every proof runs in
        drained cluster with no deny cause since the request. The reset is
        held four cycles with the clocks running before the gate, QACCEPTn
        falls one cycle after the gate and rises two cycles after QREQn, and
-       the clocks run before the reset is released. Under the clock-gate
+       the clocks run before the reset is released. The cluster reset
+       register and the unit reset register one cycle behind it are built
+       as in the cluster, with ``ndmreset`` and the reset hold free, so
+       pulses of every length meet every state. On an exit the clocks run
+       from X+1, the cluster register is released in X+3 and the unit
+       registers in X+4, unless ``ndmreset`` or the hold was up. Under the clock-gate
        rule, a unit's enable is low out of reset only while the unit is idle
        with no request at its input, every enable is on through a reset
        until the clocks stop, and every enable is off while they are
@@ -1748,7 +1756,10 @@ zero outside the drain, reset and exit states and stays below that state's
 limit, the cycles a request has waited equal the drain count plus one
 during the drain, the reset has run at least as long as the count in the
 reset state, and a drain or deny cause seen since the request matches the
-state. Every lemma is itself proven. With them the whole set is inductive
+state. Further lemmas tie the registered outputs to the state, bound the
+wait in the reset state while the cluster and unit reset registers are
+still high, and place the controller in the exit and run states in the
+cycles after QREQn rises. Every lemma is itself proven. With them the whole set is inductive
 at depth 4, and an off-by-one in the drain limit makes the induction fail.
 Only the cover run uses a drain limit of 6 cycles, so that a deny at the
 limit falls within its 24 cycles. A cover only shows that an outcome can
