@@ -122,12 +122,17 @@ SHELL := $(CURDIR)/mk/ci_shell.sh
 endif
 $(foreach stage,$(CI_STAGES),$(eval ci-$(stage): export FM_CI_STAGE := $(stage)))
 
+# The large harness and its tests are the longest chain of the run, so its
+# build is the first goal and takes the first job slot
+CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut
+$(CI_FIRST): export FM_CI_STAGE := test
+
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 
 ci:
 	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; touch $(CI_LOG)/cpu; \
 	FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target \
-	  $(addprefix ci-,$(CI_ORDER)) 2>&1 | tee $(CI_LOG)/ci.log; \
+	  $(CI_FIRST) $(addprefix ci-,$(CI_ORDER)) 2>&1 | tee $(CI_LOG)/ci.log; \
 	status=$${PIPESTATUS[0]}; passed=0; failed=0; \
 	for name in $(foreach stage,$(CI_STAGES),$(ci_results_$(stage))); do \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/ci.log | tail -n 1); \

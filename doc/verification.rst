@@ -1888,11 +1888,23 @@ RTL, so that its copy finds every file the fault does not change in the
 compiler cache. It copies the tree without ``build`` and ``.git``,
 applies the row (following the old text if edits above it moved the line)
 and lints the copy with Verilator. It then copies the programs and the
-reference model, which do not depend on the RTL, and runs only the row's
-test in the copy with a recursive make. A test written
+reference model, which do not depend on the RTL, and runs the row's test
+in the copy with a recursive make. A test written
 ``test-top-small:traffic`` runs the one top-level test ``traffic`` of
-that build. Each job prints one verdict, and ``make mutants`` ends with
-``mutants: N passed, M failed``. Only these verdicts pass:
+that build.
+
+A unit test first runs on one seed of one configuration (the small one
+where the bench has two), for example ``make test-vector
+VECTOR_CONFIGS=small VECTOR_SEEDS=1``. Most mutants are killed there, and
+since that run is part of the whole test, a kill there is a kill of the
+test the row names. A mutant that survives the first pass runs the whole
+test. The first pass of each target is listed in ``FIRST_PASS`` in
+``dv/scripts/mutants.py``.
+
+Each job prints one verdict. ``make mutants`` then prints the number of
+mutants killed and the number that survived under a waiver, and ends with
+``mutants: N passed, M failed``, in which N counts the kills only and a
+waived survivor is counted in neither. These verdicts are accepted:
 
 * killed: the test ran and counted more failures than the known issues
   it lists;
@@ -1914,19 +1926,14 @@ The 16 rows drawn for the load-store unit, the network interface, the
 links, the L2, the AXI bridge, the common blocks, the cluster peripherals
 and the host registers (``M46`` to ``M61``) were run with
 ``make mutants MUTANT_UNITS="cluster apb vlsu ni link l2 axi common"``.
-Fifteen are killed. ``M61`` survived at first, because ``apb_registers``
+Fifteen were killed. ``M61`` survived at first, because ``apb_registers``
 made no DMI access, and it is killed since that test reads ``data0`` back
-through two DMI accesses in a row. ``M47`` survives. It sets the reset
+through two DMI accesses in a row. The sixteenth, ``M47``, set the reset
 value of the load-store generator's copy of the privilege mode
-(``priv_user_r``) to user mode. The copy follows ``i_priv_user`` from the
-first clock edge after reset, and an access reaches the PMP check only
-several enabled edges after it enters the unit, so the mutant looks
-equivalent. ``eqy`` matches the register in both netlists and cuts it,
-so it cannot see a reset value, and no sequential proof from reset has been
-written. ``M47`` is therefore the second waiver, with the reason in
-``dv/mutants/waivers.tsv``: the stage registers in front of the element
-checks are reset to empty, so no access reads the copy before it has been
-loaded.
+(``priv_user_r``) to user mode. The copy is loaded at every clock edge and
+no access can reach the PMP check before it has been loaded, so the reset
+value was never read. The reset was dropped from the register, and the row
+left the table with its line.
 
 Layout and netlist checks
 -------------------------

@@ -39,10 +39,25 @@ TOP_TESTS_COMMON += $(TOP_TESTS_VLSU)
 TOP_TESTS_COMMON += $(TOP_TESTS_START)
 TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
-TOP_TESTS_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
-	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
+
+# Tests of logic that each cluster, core or hart has once and that the small
+# build exercises exactly as the large one does: power and Q-channel control
+# of one cluster, run control, abstract commands and counters of one hart,
+# the block reset and the serial store path. make test runs them on the small
+# build only, and make test-top-release adds their large-build runs and the
+# random seeds that make test leaves out. Every other test runs on both builds.
+TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
+	qchannel_fetch_enable qchannel_vector power_barrier power_barrier_activity wfi_doorbell wfi_interrupt \
+	wfi_bus_error power_store_error debug_run_control debug_registers debug_step debug_sba debug_barrier_halt \
+	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
+	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store
+TOP_RELEASE_RANDOM_SEEDS_large := 3 4
+TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
+	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
+TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large))
+TOP_TESTS_large := $(filter-out $(TOP_TESTS_RELEASE_large),$(TOP_TESTS_ALL_large))
 
 # Failing tests that stay in the suite as known issues, one per line:
 # kind, build and test name, then the reason
@@ -100,7 +115,7 @@ top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv
 top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monitor.sv fm_dv_profile_bind.sv)
 top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.sv fm_dv_cover_bind.sv)
 
-.PHONY: test-top test-top-large test-top-small top-harness
+.PHONY: test-top test-top-large test-top-small test-top-release top-harness
 
 $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cover_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
@@ -135,6 +150,7 @@ top-harness: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_BUILD)/top-small/Vfm_dut
 # TOP_KNOWN_FAILURES), and the log tail is shown for the other failures.
 TOP_RESULTS_large := $(patsubst %,$(TOP_BUILD)/top-large/%.result,$(TOP_TESTS_large))
 TOP_RESULTS_small := $(patsubst %,$(TOP_BUILD)/top-small/%.result,$(TOP_TESTS_small))
+TOP_RESULTS_RELEASE_large := $(patsubst %,$(TOP_BUILD)/top-large/%.result,$(TOP_TESTS_RELEASE_large))
 
 define top_run_one
 	@mkdir -p $(@D)/cover $(COVERAGE_DATA)/top-$(1)
@@ -151,7 +167,7 @@ define top_run_one
 	echo $$verdict > $@
 endef
 
-$(TOP_RESULTS_large): $(TOP_BUILD)/top-large/%.result: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) \
+$(TOP_RESULTS_large) $(TOP_RESULTS_RELEASE_large): $(TOP_BUILD)/top-large/%.result: $(TOP_BUILD)/top-large/Vfm_dut $(TOP_PROGRAMS) \
 		$(TOP_RANDOM_ELFS) FORCE
 	$(call top_run_one,large)
 
@@ -189,6 +205,10 @@ test-top-large: $(TOP_RESULTS_large)
 	$(call top_summary,top,$^)
 
 test-top-small: $(TOP_RESULTS_small)
+	$(call top_summary,top,$^)
+
+# Before a release: every top-level test on both builds, with every random seed
+test-top-release: $(TOP_RESULTS_large) $(TOP_RESULTS_RELEASE_large) $(TOP_RESULTS_small)
 	$(call top_summary,top,$^)
 
 # The mesh, DMA and reset programs share their synchronization routines
