@@ -818,7 +818,9 @@ Performance counters: ``mcycle``, ``minstret`` and ``mhpmcounter3`` to
 ``mhpmcounter8`` count shared-cache misses, L0 misses, data-port wait
 cycles (a scalar request offered and not accepted), vector instructions
 issued, vector stall cycles and sleep requests (WFI and wait loads), in that
-order. ``mcycle`` and
+order. A data-port wait cycle is added to ``mhpmcounter5`` one cycle after
+it occurs, so a read of the counter does not yet see a wait in the cycle
+just before it. ``mcycle`` and
 ``minstret`` are 64 bits wide. The event counters are 32 bits wide and
 their upper halves read zero. ``mcountinhibit`` implements bits 0 and 2 to
 8. A write to ``mcountinhibit`` takes effect from the next instruction, so

@@ -809,13 +809,25 @@ module fm_core
 
   logic [5:0] events;
   logic retire_count;
+  logic dmem_wait_r;
+
+  // The data port's ready comes from the shared memory's arbitration over
+  // every port of the cluster, so its wait event is counted a cycle late
+  // from a register to keep that arbitration out of the counter's adder.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dmem_wait_r <= 1'b0;
+    end else begin
+      dmem_wait_r <= o_dmem_valid && !i_dmem_ready;
+    end
+  end
 
   assign retire_count = wb_retire && wb_fire;
   assign events = {
     wb_wfi_enter || lsu_wait_load,
     wb_vector_stall || order_stall || i_perf_vstall,
     vq_push,
-    o_dmem_valid && !i_dmem_ready,
+    dmem_wait_r,
     i_perf_l0_miss,
     i_perf_icache_miss
   };
