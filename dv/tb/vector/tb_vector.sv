@@ -197,6 +197,41 @@ module tb_vector;
     end
   end
 
+  // Grant log of the load-store measurements: every accepted lane request
+  // and every instruction the unit accepts, by cycle
+  typedef struct {
+    longint cycle;
+    int lane;
+    bit [31:0] addr;
+    bit store;
+  } grant_t;
+  grant_t grant_log[$];
+  longint accept_log[$];
+  bit grant_logging = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && grant_logging) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (tcdm_req_valid[lane] && tcdm_req_ready[lane]) begin
+          grant_log.push_back('{cycle, lane, tcdm_req[lane].addr, tcdm_req[lane].we});
+        end
+      end
+      if (vq_valid && vq_ready) accept_log.push_back(cycle);
+    end
+  end
+
+  // Cycle trace of the load-store unit with +vlsu_trace
+  always @(negedge clk) begin
+    if (rst_n && $test$plusargs("vlsu_trace") && grant_logging) begin
+      $display("%0d vlsu gen %0d drain %0d issue %0d stages %0d%0d%0d push %b can_push %0d rows %0d commit %0d req %b ready %b handover %0d start %0d",
+               cycle, dut.u_lsu.gen_state_r, dut.u_lsu.drain_state_r, dut.u_lsu.u_gen.issue,
+               dut.u_lsu.u_gen.stage2_valid_r, dut.u_lsu.u_gen.stage3_valid_r,
+               dut.u_lsu.u_gen.stage4_valid_r, dut.u_lsu.push, dut.u_lsu.can_push,
+               dut.u_lsu.u_commit.rows_in_use_r, dut.u_lsu.u_commit.o_commit, tcdm_req_valid,
+               tcdm_req_ready, dut.u_lsu.handover, dut.u_lsu.start);
+    end
+  end
+
   // Network interface: delayed responses in any order, errors in one window
   typedef struct {
     longint due;

@@ -922,6 +922,11 @@ task automatic run_all();
     run_abort_then_plain();
     return;
   end
+  if ($test$plusargs("vlsu_rates")) begin
+    run_vlsu_rates();
+    drain();
+    return;
+  end
   run_sweep();
   if ($test$plusargs("sweep")) begin
     drain();
@@ -943,6 +948,7 @@ task automatic run_all();
   hold_percent = 0;
   run_faults_with_younger();
   run_overlap_rate();
+  run_vlsu_rates();
   run_one_bank_narrow();
   drain();
   stall_percent = 20;
@@ -1644,4 +1650,127 @@ task automatic run_abort_then_plain();
   end
   drain();
   allow_remote = 1'b0;
+endtask
+
+// Request rate of long fast-path accesses with every bank free. After its
+// fixed latency an LMUL 8 access must request on every lane in every cycle
+// until its last batch, and a second LMUL 8 load right behind it must start
+// requesting in the cycle after the first one's last request.
+typedef struct {
+  longint first;
+  longint last;
+  int grants;
+  int cycles;
+} grant_span_t;
+
+function automatic grant_span_t span_of(bit [31:0] low, bit [31:0] high);
+  grant_span_t span;
+  longint previous;
+  span = '{first: -1, last: -1, grants: 0, cycles: 0};
+  previous = -1;
+  foreach (grant_log[index]) begin
+    if (grant_log[index].addr >= low && grant_log[index].addr < high) begin
+      if (span.first < 0) span.first = grant_log[index].cycle;
+      span.last = grant_log[index].cycle;
+      span.grants++;
+      if (grant_log[index].cycle != previous) span.cycles++;
+      previous = grant_log[index].cycle;
+    end
+  end
+  return span;
+endfunction
+
+task automatic log_memory_run(vinsn_t first, vinsn_t second, bit pair, string name);
+  drain();
+  grant_log.delete();
+  accept_log.delete();
+  grant_logging = 1'b1;
+  push_insn(first);
+  if (pair) push_insn(second);
+  push_check(name);
+  drain();
+  grant_logging = 1'b0;
+endtask
+
+task automatic measure_stream(vinsn_t v, bit [31:0] low, bit [31:0] high, int batches,
+                              string check_name, string what);
+  grant_span_t span;
+  longint latency;
+  vinsn_t unused;
+  unused = '0;
+  log_memory_run(v, unused, 1'b0, what);
+  span = span_of(low, high);
+  latency = (accept_log.size() != 0 && span.first >= 0) ? span.first - accept_log[0] : -1;
+  $display("vlsu %s: %0d batches, %0d lane requests in %0d cycles (%0d with a request), first request %0d cycles after acceptance",
+           what, batches, span.grants, span.last - span.first + 1, span.cycles, latency);
+  check_named(span.first >= 0 && span.grants == LANES * batches &&
+                  span.last - span.first + 1 == batches, check_name, $sformatf(
+              "%s requests on every lane in every cycle (%0d requests in %0d cycles, expected %0d in %0d)",
+              what, span.grants, span.last - span.first + 1, LANES * batches, batches));
+endtask
+
+task automatic run_vlsu_rates();
+  int saved_stall;
+  int saved_pending;
+  int saved_hold;
+  int vl32;
+  int vl16;
+  int bytes32;
+  int batches32;
+  grant_span_t first_span;
+  grant_span_t second_span;
+  int gap;
+  bit [31:0] base_a;
+  bit [31:0] base_b;
+  saved_stall = stall_percent;
+  saved_pending = pending_percent;
+  saved_hold = hold_percent;
+  stall_percent = 0;
+  pending_percent = 0;
+  hold_percent = 0;
+  vl32 = vlmax(2, 3);
+  vl16 = vlmax(1, 3);
+  bytes32 = 4 * vl32;
+  batches32 = vl32 / LANES;
+  base_a = LOCAL_BASE + 32'h1000;
+  base_b = LOCAL_BASE + 32'h2000;
+
+  // Unit stride, whole words
+  measure_stream(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 3, vl32, 0, base_a, 0), base_a,
+                 base_a + bytes32, bytes32 / (4 * LANES), "vlsu_load_rate",
+                 "LMUL 8 vle32.v");
+  measure_stream(make(memory_insn(1, 0, 1, 0, 4, 24), 2, 3, vl32, 0, base_b, 0), base_b,
+                 base_b + bytes32, bytes32 / (4 * LANES), "vlsu_store_rate",
+                 "LMUL 8 vse32.v");
+
+  // Strided, one element per lane per batch. The strides keep the lanes of
+  // a batch on different banks.
+  measure_stream(make(memory_insn(0, 2, 1, 11, 4, 8), 2, 3, vl32, 0, base_a, 8), base_a,
+                 base_a + 8 * vl32, batches32, "vlsu_strided_rate", "LMUL 8 vlse32.v stride 8");
+  measure_stream(make(memory_insn(0, 2, 1, 11, 4, 16), 2, 3, vl32, 0, base_b + 32'h0400, -4),
+                 base_b + 32'h0400 - 4 * vl32, base_b + 32'h0404, batches32,
+                 "vlsu_strided_reverse_rate", "LMUL 8 vlse32.v stride -4");
+  measure_stream(make(memory_insn(0, 2, 1, 11, 2, 8), 1, 3, vl16, 0, base_a, 6), base_a,
+                 base_a + 6 * vl16, vl16 / LANES, "vlsu_strided16_rate",
+                 "LMUL 8 vlse16.v stride 6");
+
+  // Two unit-stride loads back to back, to disjoint ranges and registers.
+  // The stated gap is zero cycles.
+  log_memory_run(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 3, vl32, 0, base_a, 0),
+                 make(memory_insn(0, 0, 1, 0, 4, 16), 2, 3, vl32, 0, base_b, 0), 1'b1,
+                 "two LMUL 8 vle32.v");
+  first_span = span_of(base_a, base_a + bytes32);
+  second_span = span_of(base_b, base_b + bytes32);
+  gap = int'(second_span.first - first_span.last - 1);
+  $display("vlsu two LMUL 8 vle32.v: %0d and %0d cycles of requests, %0d cycles from first to last request, gap %0d",
+           first_span.cycles, second_span.cycles, second_span.last - first_span.first + 1, gap);
+  check_named(first_span.first >= 0 && second_span.first >= 0 && gap == 0 &&
+                  second_span.last - first_span.first + 1 == 2 * batches32, "vlsu_load_gap",
+              $sformatf(
+              "two LMUL 8 loads request back to back (%0d cycles, expected %0d, gap %0d, expected 0)",
+              second_span.last - first_span.first + 1, 2 * batches32, gap));
+
+  stall_percent = saved_stall;
+  pending_percent = saved_pending;
+  hold_percent = saved_hold;
 endtask
