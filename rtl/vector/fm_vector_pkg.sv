@@ -337,7 +337,7 @@ package fm_vector_pkg;
   endfunction
 
   // Load-store unit batches, response rows and lane queue entries
-  localparam int LSU_ROWS = 4;
+  localparam int LSU_ROWS = 8;
   localparam int LSU_ROW_W = $clog2(LSU_ROWS);
   localparam int LSU_BATCH_W = 9;
   localparam int LSU_INDEX_W = 11;
@@ -364,7 +364,7 @@ package fm_vector_pkg;
     logic [LSU_BATCH_W-1:0] batch_first;
     logic [LSU_BATCH_W-1:0] batch_end;
     logic [LSU_BATCH_W-1:0] group_end;
-    logic [2:0]             window;
+    logic [LSU_ROW_W:0]     window;
     logic                   flush;
   } lsu_context_t;
 

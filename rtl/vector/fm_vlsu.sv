@@ -1,12 +1,13 @@
 // Vector load-store unit
 //
-// Up to two memory instructions are in the unit: one in the generator, which
-// cuts it into batches for the lane port queues, and an older one that drains
-// its requests and commits its rows. A new instruction enters the generator
-// unless it or the older one is serialized, or one of them stores and their
-// word ranges meet while the older one still has requests queued. The shared
-// commit rows put responses back in program order before they reach the
-// register file.
+// Up to two memory instructions are in the unit: one in stage 1 of the
+// generator, which cuts it into batches for the lane port queues, and an older
+// one whose batches are in the later generator stages, the queues or the
+// commit rows. A new instruction enters stage 1 unless it or the older one is
+// serialized, or one of them stores and their word ranges meet while the older
+// one still has batches in flight. A plain instruction that is ready in the
+// decode register follows the previous one straight into stage 1, without an
+// init cycle, so that long loads request on every lane in every cycle.
 module fm_vlsu
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -147,7 +148,7 @@ module fm_vlsu
     index_regs.hi = index_regs.lo + VFRONT_W'({micro_op.index_regs, 1'b0});
     overlap = (data_regs.lo < index_regs.hi) && (index_regs.lo < data_regs.hi);
     derived.window = (micro_op.serial && !micro_op.store && micro_op.mem_kind inside {MEM_INDEXED, MEM_ORDERED} &&
-                      overlap) ? 3'd1 : 3'(LSU_ROWS);
+                      overlap) ? (LSU_ROW_W + 1)'(1) : (LSU_ROW_W + 1)'(LSU_ROWS);
 
     // An unaligned word-mode load writes its last group after its last row
     derived.flush = !micro_op.store && derived.word_mode && (derived.offset != '0) &&
@@ -200,12 +201,22 @@ module fm_vlsu
   logic [WORD_W-1:0] next_low_r;
   logic [WORD_W-1:0] next_high_r;
   logic next_empty;
+  logic [BATCH_W-1:0] fifo_data_group;
+  logic [GROUP_W-1:0] fifo_index_group;
+  logic next_group_valid_r;
+  logic [VFRONT_W-1:0] next_data_front_r;
+  logic [VFRONT_W-1:0] next_index_front_r;
 
   always_comb begin
     fifo_context = derive(fifo_uop);
     fifo_span = OFFSET_W'(OFFSET_W'(9'(fifo_uop.vl - 1'b1)) * fifo_uop.stride[OFFSET_W-1:0]);
     word_range_of(fifo_context, fifo_span, fifo_low, fifo_high);
     word_range_of(next_r, next_span_r, next_low, next_high);
+
+    // Register words of the first batch, for a start without an init cycle
+    if (fifo_context.word_mode) fifo_data_group = fifo_context.batch_first;
+    else fifo_data_group = BATCH_W'(fifo_context.batch_first >> (2'd2 - fifo_context.size_log));
+    fifo_index_group = GROUP_W'(fifo_context.batch_first >> (2'd2 - 2'(fifo_uop.index_sew)));
   end
 
   assign next_empty = (next_r.batch_first == next_r.batch_end);
@@ -213,6 +224,7 @@ module fm_vlsu
   // Instruction slots
   generate_state_e gen_state_r;
   drain_state_e drain_state_r;
+  logic slot_r;
   logic gen_slot_r;
   logic drain_slot_r;
   lsu_context_t [1:0] context_r;
@@ -240,11 +252,18 @@ module fm_vlsu
   assign mask_phase = (gen_state_r == GEN_MASK);
   assign run = (gen_state_r == GEN_RUN);
 
-  // Generator
+  // Generator. Stage 1 works on the decode register's instruction in the
+  // cycle of a follow start.
   logic abort;
+  logic follow;
+  lsu_context_t issue_context;
+  logic issue_slot;
+  logic generate_done;
   logic generate_idle;
+  logic [1:0] stage_busy;
   logic batch_valid;
   logic [BATCH_W-1:0] batch;
+  logic batch_slot;
   logic [LANES-1:0] batch_push;
   lsu_entry_t [LANES-1:0] batch_entry;
   logic [LANES-1:0][3:0] batch_bytes;
@@ -254,50 +273,54 @@ module fm_vlsu
   logic [VSTART_W-1:0] gen_fault_index;
   logic [31:0] gen_fault_tval;
 
+  assign issue_context = follow ? next_r : gen_context;
+  assign issue_slot = follow ? slot_r : gen_slot_r;
+
   fm_vlsu_gen #(
       .LANES     (LANES),
       .CLUSTERS  (CLUSTERS),
       .TCDM_BYTES(TCDM_BYTES),
       .L2_BYTES  (L2_BYTES)
   ) u_gen (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_cluster_id (i_cluster_id),
-      .i_uop        (gen_context.uop),
-      .i_mask       (mask_r),
-      .i_size_log   (gen_context.size_log),
-      .i_index_log  (2'(gen_context.uop.index_sew)),
-      .i_evl        (gen_context.evl),
-      .i_word_mode  (gen_context.word_mode),
-      .i_offset     (gen_context.offset),
-      .i_batch_first(gen_context.batch_first),
-      .i_batch_end  (gen_context.batch_end),
-      .i_group_end  (gen_context.group_end),
-      .i_start      (gen_state_r == GEN_INIT),
-      .i_mask_phase (mask_phase),
-      .i_run        (run),
-      .i_abort      (abort),
-      .o_idle       (generate_idle),
-      .o_query      (o_query),
-      .i_hazard     (i_hazard),
-      .o_read_update(o_read_update),
-      .o_raddr_data (o_raddr_data),
-      .i_data       (i_data),
-      .o_raddr_index(o_raddr_index),
-      .i_index      (i_index),
-      .i_pmp_cfg    (i_pmp_cfg),
-      .i_pmp_addr   (i_pmp_addr),
-      .i_priv_user  (i_priv_user),
-      .o_batch_valid(batch_valid),
-      .o_batch      (batch),
-      .o_push       (batch_push),
-      .o_entry      (batch_entry),
-      .o_bytes      (batch_bytes),
-      .i_can_push   (can_push),
-      .o_fault      (gen_fault),
-      .o_fault_cause(gen_fault_cause),
-      .o_fault_index(gen_fault_index),
-      .o_fault_tval (gen_fault_tval)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_cluster_id       (i_cluster_id),
+      .i_context          (issue_context),
+      .i_slot             (issue_slot),
+      .i_slot_context     (context_r),
+      .i_mask             (mask_r),
+      .i_first_group_valid(next_group_valid_r),
+      .i_first_data_front (next_data_front_r),
+      .i_first_index_front(next_index_front_r),
+      .i_start            (gen_state_r == GEN_INIT),
+      .i_follow           (follow),
+      .i_mask_phase       (mask_phase),
+      .i_run              (run),
+      .i_abort            (abort),
+      .o_done             (generate_done),
+      .o_idle             (generate_idle),
+      .o_query            (o_query),
+      .i_hazard           (i_hazard),
+      .o_read_update      (o_read_update),
+      .o_raddr_data       (o_raddr_data),
+      .i_data             (i_data),
+      .o_raddr_index      (o_raddr_index),
+      .i_index            (i_index),
+      .i_pmp_cfg          (i_pmp_cfg),
+      .i_pmp_addr         (i_pmp_addr),
+      .i_priv_user        (i_priv_user),
+      .o_batch_valid      (batch_valid),
+      .o_batch            (batch),
+      .o_batch_slot       (batch_slot),
+      .o_push             (batch_push),
+      .o_entry            (batch_entry),
+      .o_bytes            (batch_bytes),
+      .i_can_push         (can_push),
+      .o_slot_busy        (stage_busy),
+      .o_fault            (gen_fault),
+      .o_fault_cause      (gen_fault_cause),
+      .o_fault_index      (gen_fault_index),
+      .o_fault_tval       (gen_fault_tval)
   );
 
   // A batch enters the queues whole, with a row to land in
@@ -313,7 +336,7 @@ module fm_vlsu
       if (batch_push[lane] && !queue_ready[lane]) can_push = 1'b0;
       push_entry[lane] = batch_entry[lane];
       push_entry[lane].row = alloc_row;
-      push_entry[lane].slot = gen_slot_r;
+      push_entry[lane].slot = batch_slot;
     end
     push = batch_push & {LANES{batch_valid && can_push}};
   end
@@ -381,9 +404,9 @@ module fm_vlsu
       .i_start         (start),
       .i_align         (start && start_context.uop.serial),
       .i_allocate      (batch_valid && can_push),
-      .i_slot          (gen_slot_r),
+      .i_slot          (batch_slot),
       .i_batch         (batch),
-      .i_window        (gen_context.window),
+      .i_window        (context_r[batch_slot].window),
       .i_push          (batch_push),
       .i_entry         (batch_entry),
       .i_bytes         (batch_bytes),
@@ -406,8 +429,8 @@ module fm_vlsu
       .o_write_update  (o_write_update)
   );
 
-  // Entry rules. The generator hands its instruction over to the drain side
-  // once every batch is in the queues and the drain side is free, and a new
+  // Entry rules. Stage 1 hands its instruction over to the drain side once
+  // it has issued every batch and the drain side is free, and a new
   // instruction can start in the same cycle.
   logic gen_busy;
   logic drain_free;
@@ -420,7 +443,7 @@ module fm_vlsu
 
   assign gen_busy = (gen_state_r != GEN_IDLE);
   assign drain_free = !drain_busy;
-  assign handover = run && generate_idle && drain_free;
+  assign handover = run && generate_done && drain_free;
   assign older_valid = handover || drain_busy;
   assign older_slot = handover ? gen_slot_r : drain_slot_r;
   assign older_serial = context_r[older_slot].uop.serial;
@@ -429,21 +452,28 @@ module fm_vlsu
       (next_low_r <= range_high_r[older_slot]) && (range_low_r[older_slot] <= next_high_r);
 
   // An instruction from the decode register checks the older one. One from
-  // the queue head starts only into an empty unit.
+  // the queue head starts only into an empty unit. A masked one waits until
+  // no batch is left in the generator, because stage 2 reads the mask.
   logic start_next;
   logic start_direct;
+  logic decode_load;
 
   always_comb begin
     start_next = next_valid_r && (!gen_busy || handover);
     if (next_r.uop.serial) begin
       start_next &= !gen_busy && drain_free;
-    end else if (older_valid) begin
-      if (older_serial) begin
-        start_next = 1'b0;
-      end else if (older_store || next_r.uop.store) begin
-        start_next &= next_ranged_r && (!overlap || queues_empty);
+    end else begin
+      if (next_r.uop.masked) start_next &= generate_idle;
+      if (older_valid) begin
+        if (older_serial) begin
+          start_next = 1'b0;
+        end else if (older_store || next_r.uop.store) begin
+          start_next &= next_ranged_r && range_valid_r[older_slot] &&
+              (!overlap || (generate_idle && queues_empty));
+        end
       end
     end
+    if (follow) start_next = 1'b1;
   end
 
   assign start_direct = fifo_valid && !next_valid_r && !gen_busy && drain_free;
@@ -451,6 +481,36 @@ module fm_vlsu
   assign start_context = start_direct ? fifo_context : next_r;
   assign start_span = start_direct ? fifo_span : next_span_r;
   assign fifo_pop = fifo_valid && (!next_valid_r || start_next);
+  assign decode_load = fifo_pop && !start_direct;
+
+  // Follow start. The permission is registered, so the select in front of
+  // the scoreboard query starts from flops. It is worked out from the
+  // instructions that the decode register and stage 1 will hold in the next
+  // cycle, so it is cleared by any start or decode-register load, and stage 1
+  // must then be running a plain instruction.
+  logic follow_ok;
+  logic follow_ok_r;
+  logic gen_overlap;
+
+  assign gen_overlap = !range_empty_r[gen_slot_r] && !next_empty &&
+      (next_low_r <= range_high_r[gen_slot_r]) && (range_low_r[gen_slot_r] <= next_high_r);
+
+  always_comb begin
+    follow_ok = next_valid_r && !start && !decode_load &&
+        ((run && !handover) || (gen_state_r == GEN_INIT)) &&
+        !gen_context.uop.serial && !gen_context.uop.masked &&
+        !next_r.uop.serial && !next_r.uop.masked;
+    if (gen_context.uop.store || next_r.uop.store) begin
+      follow_ok &= next_ranged_r && range_valid_r[gen_slot_r] && !gen_overlap;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) follow_ok_r <= 1'b0;
+    else follow_ok_r <= follow_ok;
+  end
+
+  assign follow = follow_ok_r && generate_done && drain_free;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,6 +534,9 @@ module fm_vlsu
       next_span_r <= fifo_span;
       next_low_r <= fifo_low;
       next_high_r <= fifo_high;
+      next_group_valid_r <= (fifo_data_group < fifo_context.group_end);
+      next_data_front_r <= word_range(fifo_uop.vd, GROUP_W'(fifo_data_group), 1).lo;
+      next_index_front_r <= word_range(fifo_uop.vs2, fifo_index_group, 1).lo;
     end else if (next_valid_r && !next_ranged_r) begin
       next_low_r  <= next_low;
       next_high_r <= next_high;
@@ -490,7 +553,6 @@ module fm_vlsu
   always_comb word_range_of(gen_context, span_r[gen_slot_r], slot_low, slot_high);
 
   // Slot control
-  logic slot_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -513,12 +575,12 @@ module fm_vlsu
           GEN_INIT: gen_state_r <= gen_context.uop.masked ? GEN_MASK : GEN_RUN;
           GEN_MASK: if (!i_hazard) gen_state_r <= GEN_RUN;
           default: begin
-            if (handover) gen_state_r <= start ? GEN_INIT : GEN_IDLE;
+            if (handover) gen_state_r <= !start ? GEN_IDLE : follow ? GEN_RUN : GEN_INIT;
           end
         endcase
 
         unique case (drain_state_r)
-          DRAIN_BUSY: if (!slot_busy[drain_slot_r]) drain_state_r <= DRAIN_DONE;
+          DRAIN_BUSY: if (!slot_busy[drain_slot_r] && !stage_busy[drain_slot_r]) drain_state_r <= DRAIN_DONE;
           DRAIN_ABORT: if (drained) drain_state_r <= DRAIN_DONE;
           default: drain_state_r <= handover ? DRAIN_BUSY : DRAIN_IDLE;
         endcase
@@ -624,13 +686,18 @@ module fm_vlsu
   endproperty
   assert property (p_two_slots);
 
-  // The older instruction's range is ready when a younger one checks it
-  property p_range_ready;
+  // A follow start is a handover of a running plain instruction
+  property p_follow_handover;
     @(posedge i_clk) disable iff (!i_rst_n)
-        start_next && older_valid && !older_serial && (older_store || next_r.uop.store) |->
-        range_valid_r[older_slot];
+        follow |-> handover && next_valid_r && !next_r.uop.masked && !gen_context.uop.masked;
   endproperty
-  assert property (p_range_ready);
+  assert property (p_follow_handover);
+
+  // A masked instruction never starts while a batch is in the generator
+  property p_masked_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) start && start_context.uop.masked |-> generate_idle;
+  endproperty
+  assert property (p_masked_start_idle);
 
   property p_start_free;
     @(posedge i_clk) disable iff (!i_rst_n) start |-> !gen_busy || handover;

@@ -1,6 +1,6 @@
 // Response rows and register-file writes of the vector load-store unit
 //
-// Each batch owns one of four rows from the time it is offered to the port
+// Each batch owns one of eight rows from the time it is offered to the port
 // queues until it commits. Rows are taken and committed as a ring, so the
 // rows of two memory instructions commit in program order, and every row
 // remembers its instruction's slot and batch number. Responses fill a row by
@@ -28,7 +28,7 @@ module fm_vlsu_commit
     input  logic                              i_allocate,
     input  logic                              i_slot,
     input  logic       [LSU_BATCH_W-1:0]      i_batch,
-    input  logic       [            2:0]      i_window,
+    input  logic       [      LSU_ROW_W:0]      i_window,
     input  logic       [      LANES-1:0]      i_push,
     input  lsu_entry_t [      LANES-1:0]      i_entry,
     input  logic       [      LANES-1:0][3:0] i_bytes,
@@ -104,7 +104,7 @@ module fm_vlsu_commit
   assign ni_row = ROW_W'(i_ni_rsp.tag >> LANE_W);
   assign ni_slot = LANE_W'(i_ni_rsp.tag);
   assign o_alloc_row = alloc_row_r;
-  assign o_row_free = (rows_in_use_r < (ROW_W + 1)'(i_window));
+  assign o_row_free = (rows_in_use_r < i_window);
   assign o_empty = (rows_in_use_r == '0);
 
   always_comb begin

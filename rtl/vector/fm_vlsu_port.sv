@@ -1,6 +1,6 @@
 // Lane port queues of the vector load-store unit
 //
-// Every lane has a two-entry queue in front of its shared-memory port, and
+// Every lane has a four-entry queue in front of its shared-memory port, and
 // the queues issue independently, so a bank conflict on one lane does not
 // stop the others. Remote elements leave through one network port, one per
 // cycle in round-robin order over the lanes. Serialized stores add order
@@ -48,12 +48,12 @@ module fm_vlsu_port
     output store_trace_t [LANES-1:0] o_trace_vstore
 );
 
-  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_DEPTH = 4;
 
   logic [LANES-1:0] queue_valid;
   lsu_entry_t [LANES-1:0] queue_head;
   logic [LANES-1:0] queue_pop;
-  logic [LANES-1:0][1:0] unused_count;
+  logic [LANES-1:0][$clog2(QUEUE_DEPTH+1)-1:0] unused_count;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_queue
     fm_fifo #(
@@ -253,19 +253,23 @@ module fm_vlsu_port
       for (int lane = 0; lane < LANES; lane++) begin
         logic [QUEUE_DEPTH-1:0] valid;
         lsu_entry_t [QUEUE_DEPTH-1:0] entry;
+        logic placed;
         valid = shadow_valid_r[lane];
         entry = shadow_entry_r[lane];
         if (queue_pop[lane]) begin
           valid = {1'b0, valid[QUEUE_DEPTH-1:1]};
-          entry[0] = entry[1];
+          for (int position = 0; position < QUEUE_DEPTH - 1; position++) begin
+            entry[position] = entry[position+1];
+          end
         end
         if (i_push[lane] && o_queue_ready[lane]) begin
-          if (!valid[0]) begin
-            valid[0] = 1'b1;
-            entry[0] = i_entry[lane];
-          end else begin
-            valid[1] = 1'b1;
-            entry[1] = i_entry[lane];
+          placed = 1'b0;
+          for (int position = 0; position < QUEUE_DEPTH; position++) begin
+            if (!valid[position] && !placed) begin
+              valid[position] = 1'b1;
+              entry[position] = i_entry[lane];
+              placed = 1'b1;
+            end
           end
         end
         shadow_valid_r[lane] <= valid;
