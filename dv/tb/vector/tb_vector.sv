@@ -107,6 +107,9 @@ module tb_vector;
   int hold_percent = 0;
   int hold_lane = 0;
   int hold_cycles = 0;
+  int hold_word_lane = -1;
+  bit [31:0] hold_word_addr = '0;
+  int hold_word_cycles = 0;
   longint last_retire_cycle = -1;
   longint first_load_cycle = -1;
   int memory_instructions = 0;
@@ -144,6 +147,12 @@ module tb_vector;
     end else if ($urandom_range(99) < hold_percent) begin
       hold_lane   = $urandom_range(LANES - 1);
       hold_cycles = $urandom_range(24, 4);
+    end
+    // Another port holds the bank of one word while lane hold_word_lane asks for it
+    if (hold_word_lane >= 0 && hold_word_cycles > 0 && tcdm_req_valid[hold_word_lane] &&
+        tcdm_req[hold_word_lane].addr[31:2] == hold_word_addr[31:2]) begin
+      bank_taken[int'(hold_word_addr[31:2])%BANKS] = 1'b1;
+      hold_word_cycles--;
     end
     for (int position = 0; position < LANES; position++) begin
       int lane;

@@ -924,6 +924,7 @@ task automatic run_all();
   end
   if ($test$plusargs("vlsu_rates")) begin
     run_vlsu_rates();
+    run_follow_after_drain();
     drain();
     return;
   end
@@ -949,6 +950,7 @@ task automatic run_all();
   run_faults_with_younger();
   run_overlap_rate();
   run_vlsu_rates();
+  run_follow_after_drain();
   run_one_bank_narrow();
   drain();
   stall_percent = 20;
@@ -1680,22 +1682,33 @@ function automatic grant_span_t span_of(bit [31:0] low, bit [31:0] high);
   return span;
 endfunction
 
-task automatic log_memory_run(vinsn_t first, vinsn_t second, bit pair, string name);
+task automatic log_memory_list(vinsn_t insns[$], string name);
   drain();
   grant_log.delete();
   accept_log.delete();
   grant_logging = 1'b1;
-  push_insn(first);
-  if (pair) push_insn(second);
+  foreach (insns[index]) push_insn(insns[index]);
   push_check(name);
   drain();
   grant_logging = 1'b0;
 endtask
 
+task automatic log_memory_run(vinsn_t first, vinsn_t second, bit pair, string name);
+  vinsn_t insns[$];
+  insns.push_back(first);
+  if (pair) insns.push_back(second);
+  log_memory_list(insns, name);
+endtask
+
+// Cycles without a request between the last request of one access and the
+// first of the next
+function automatic int gap_between(grant_span_t first, grant_span_t second);
+  return int'(second.first - first.last - 1);
+endfunction
+
 task automatic measure_stream(vinsn_t v, bit [31:0] low, bit [31:0] high, int batches,
-                              string check_name, string what);
+                              string check_name, string what, output longint latency);
   grant_span_t span;
-  longint latency;
   vinsn_t unused;
   unused = '0;
   log_memory_run(v, unused, 1'b0, what);
@@ -1722,6 +1735,7 @@ task automatic run_vlsu_rates();
   int gap;
   bit [31:0] base_a;
   bit [31:0] base_b;
+  longint latency;
   saved_stall = stall_percent;
   saved_pending = pending_percent;
   saved_hold = hold_percent;
@@ -1738,21 +1752,24 @@ task automatic run_vlsu_rates();
   // Unit stride, whole words
   measure_stream(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 3, vl32, 0, base_a, 0), base_a,
                  base_a + bytes32, bytes32 / (4 * LANES), "vlsu_load_rate",
-                 "LMUL 8 vle32.v");
+                 "LMUL 8 vle32.v", latency);
+  check_named(latency == 8, "vlsu_first_request", $sformatf(
+              "first request of a load into an empty unit (%0d cycles after acceptance, expected 8)",
+              latency));
   measure_stream(make(memory_insn(1, 0, 1, 0, 4, 24), 2, 3, vl32, 0, base_b, 0), base_b,
                  base_b + bytes32, bytes32 / (4 * LANES), "vlsu_store_rate",
-                 "LMUL 8 vse32.v");
+                 "LMUL 8 vse32.v", latency);
 
   // Strided, one element per lane per batch. The strides keep the lanes of
   // a batch on different banks.
   measure_stream(make(memory_insn(0, 2, 1, 11, 4, 8), 2, 3, vl32, 0, base_a, 8), base_a,
-                 base_a + 8 * vl32, batches32, "vlsu_strided_rate", "LMUL 8 vlse32.v stride 8");
+                 base_a + 8 * vl32, batches32, "vlsu_strided_rate", "LMUL 8 vlse32.v stride 8", latency);
   measure_stream(make(memory_insn(0, 2, 1, 11, 4, 16), 2, 3, vl32, 0, base_b + 32'h0400, -4),
                  base_b + 32'h0400 - 4 * vl32, base_b + 32'h0404, batches32,
-                 "vlsu_strided_reverse_rate", "LMUL 8 vlse32.v stride -4");
+                 "vlsu_strided_reverse_rate", "LMUL 8 vlse32.v stride -4", latency);
   measure_stream(make(memory_insn(0, 2, 1, 11, 2, 8), 1, 3, vl16, 0, base_a, 6), base_a,
                  base_a + 6 * vl16, vl16 / LANES, "vlsu_strided16_rate",
-                 "LMUL 8 vlse16.v stride 6");
+                 "LMUL 8 vlse16.v stride 6", latency);
 
   // Two unit-stride loads back to back, to disjoint ranges and registers.
   // The stated gap is zero cycles.
@@ -1770,6 +1787,126 @@ task automatic run_vlsu_rates();
               "two LMUL 8 loads request back to back (%0d cycles, expected %0d, gap %0d, expected 0)",
               second_span.last - first_span.first + 1, 2 * batches32, gap));
 
+  // Three LMUL 1 loads. The second follows the first without a gap, and the
+  // third enters only once the first has committed, so its first request
+  // comes 9 cycles after the first one's last.
+  begin
+    vinsn_t insns[$];
+    grant_span_t spans[3];
+    int vl1;
+    vl1 = vlmax(2, 0);
+    for (int index = 0; index < 3; index++) begin
+      insns.push_back(make(memory_insn(0, 0, 1, 0, 4, 8 + 4 * index), 2, 0, vl1, 0,
+                           base_a + 32'(index) * 32'h0200, 0));
+    end
+    log_memory_list(insns, "three LMUL 1 vle32.v");
+    for (int index = 0; index < 3; index++) begin
+      spans[index] = span_of(base_a + 32'(index) * 32'h0200, base_a + 32'(index) * 32'h0200 + 4 * vl1);
+    end
+    $display("vlsu three LMUL 1 vle32.v: requests %0d-%0d, %0d-%0d, %0d-%0d, gaps %0d and %0d",
+             spans[0].first, spans[0].last, spans[1].first, spans[1].last, spans[2].first,
+             spans[2].last, gap_between(spans[0], spans[1]), gap_between(spans[1], spans[2]));
+    check_named(spans[0].first >= 0 && spans[1].first >= 0 && spans[2].first >= 0 &&
+                    gap_between(spans[0], spans[1]) == 0 &&
+                    spans[2].first == spans[0].last + 9, "vlsu_three_loads", $sformatf(
+                "three LMUL 1 loads (gap %0d, expected 0; third starts %0d cycles after the first one's last request, expected 9)",
+                gap_between(spans[0], spans[1]), spans[2].first - spans[0].last));
+  end
+
+  // An unmasked load behind a masked one goes through the init cycle, and a
+  // masked load waits until the generator is empty. Every mask bit is set,
+  // so every element requests.
+  push_insn(make(opv(6'b010111, 1'b1, 0, 0, OPIVX, 0), 2, 0, vlmax(2, 0), 0, 32'hFFFF_FFFF, 0));
+  for (int masked_first = 0; masked_first < 2; masked_first++) begin
+    string what;
+    int expected_gap;
+    what = masked_first ? "unmasked LMUL 8 vle32.v behind a masked one" :
+        "masked LMUL 8 vle32.v behind an unmasked one";
+    expected_gap = masked_first ? 2 : 6;
+    log_memory_run(make(memory_insn(0, 0, !masked_first, 0, 4, 8), 2, 3, vl32, 0, base_a, 0),
+                   make(memory_insn(0, 0, masked_first, 0, 4, 16), 2, 3, vl32, 0, base_b, 0), 1'b1,
+                   what);
+    first_span = span_of(base_a, base_a + bytes32);
+    second_span = span_of(base_b, base_b + bytes32);
+    gap = gap_between(first_span, second_span);
+    $display("vlsu %s: gap %0d", what, gap);
+    check_named(first_span.first >= 0 && second_span.first >= 0 && gap == expected_gap &&
+                    second_span.grants == LANES * batches32,
+                masked_first ? "vlsu_masked_gap" : "vlsu_masked_entry_gap", $sformatf(
+                "%s (gap %0d, expected %0d)", what, gap, expected_gap));
+  end
+
+  // A load behind a store to the same words waits for the store's last
+  // grant, then goes through the init cycle
+  log_memory_run(make(memory_insn(1, 0, 1, 0, 4, 24), 2, 3, vl32, 0, base_a, 0),
+                 make(memory_insn(0, 0, 1, 0, 4, 16), 2, 3, vl32, 0, base_a, 0), 1'b1,
+                 "LMUL 8 vle32.v behind a vse32.v to the same words");
+  begin
+    longint store_last;
+    longint load_first;
+    store_last = -1;
+    load_first = -1;
+    foreach (grant_log[index]) begin
+      if (grant_log[index].store) store_last = grant_log[index].cycle;
+      else if (load_first < 0) load_first = grant_log[index].cycle;
+    end
+    gap = int'(load_first - store_last - 1);
+    $display("vlsu LMUL 8 vle32.v behind an overlapping vse32.v: gap %0d", gap);
+    check_named(store_last >= 0 && load_first >= 0 && gap == 6, "vlsu_overlap_gap", $sformatf(
+                "load behind an overlapping store (gap %0d, expected 6)", gap));
+  end
+
+  stall_percent = saved_stall;
+  pending_percent = saved_pending;
+  hold_percent = saved_hold;
+endtask
+
+// A one-batch load B reaches the decode register while a long load A drains,
+// with the generator idle, and an instruction C comes right behind B. C is
+// either a store whose lane 0 writes the word of B's lane 1, while another
+// port holds that word's bank, or a serialized remote load. C must be checked
+// against B and wait for it.
+task automatic run_follow_after_drain();
+  int saved_stall;
+  int saved_pending;
+  int saved_hold;
+  bit [31:0] base_a;
+  bit [31:0] base_b;
+  saved_stall = stall_percent;
+  saved_pending = pending_percent;
+  saved_hold = hold_percent;
+  stall_percent = 0;
+  pending_percent = 0;
+  hold_percent = 0;
+  base_a = LOCAL_BASE + 32'h1000;
+  base_b = LOCAL_BASE + 32'h3000;
+  for (int remote = 0; remote < 2; remote++) begin
+    for (int held = 1; held <= 4; held++) begin
+      for (int delay = 0; delay < 10; delay++) begin
+        vinsn_t later;
+        if (remote) begin
+          later = serial(make(memory_insn(0, 0, 1, 0, 4, 24), 2, 1, vlmax(2, 1), 0,
+                              REMOTE_BASE + 32'h0100, 0));
+        end else begin
+          later = make(memory_insn(1, 0, 1, 0, 4, 2), 2, 0, LANES, 0, base_b + 4, 0);
+        end
+        drain();
+        push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, 3, vlmax(2, 3), 0, base_a, 0));
+        while (dut.u_lsu.drain_state_r != 2'd1) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        hold_word_lane = 1;
+        hold_word_addr = base_b + 4;
+        hold_word_cycles = held;
+        push_insn(make(memory_insn(0, 0, 1, 0, 4, 1), 2, 0, LANES, 0, base_b, 0));
+        push_insn(later);
+        push_check($sformatf("%s behind a one-batch load that started while a long load drained (bank held %0d cycles, delay %0d)",
+                             remote ? "serialized remote load" : "overlapping store", held, delay));
+        drain();
+        hold_word_lane = -1;
+        hold_word_cycles = 0;
+      end
+    end
+  end
   stall_percent = saved_stall;
   pending_percent = saved_pending;
   hold_percent = saved_hold;
