@@ -1763,7 +1763,8 @@ task automatic run_vlsu_rates();
   // Strided, one element per lane per batch. The strides keep the lanes of
   // a batch on different banks.
   measure_stream(make(memory_insn(0, 2, 1, 11, 4, 8), 2, 3, vl32, 0, base_a, 8), base_a,
-                 base_a + 8 * vl32, batches32, "vlsu_strided_rate", "LMUL 8 vlse32.v stride 8", latency);
+                 base_a + 8 * vl32, batches32, "vlsu_strided_rate", "LMUL 8 vlse32.v stride 8",
+                 latency);
   measure_stream(make(memory_insn(0, 2, 1, 11, 4, 16), 2, 3, vl32, 0, base_b + 32'h0400, -4),
                  base_b + 32'h0400 - 4 * vl32, base_b + 32'h0404, batches32,
                  "vlsu_strided_reverse_rate", "LMUL 8 vlse32.v stride -4", latency);
@@ -1786,6 +1787,25 @@ task automatic run_vlsu_rates();
               $sformatf(
               "two LMUL 8 loads request back to back (%0d cycles, expected %0d, gap %0d, expected 0)",
               second_span.last - first_span.first + 1, 2 * batches32, gap));
+
+  // Batch count of misaligned byte loads: vl 4 at base mod 4 = 2 fits in
+  // one batch, and 4 x LANES bytes at the same offset take two
+  for (int wide = 0; wide < 2; wide++) begin
+    int bytes;
+    int batches;
+    grant_span_t span;
+    bytes = wide ? 4 * LANES : 4;
+    batches = (2 + bytes + 4 * LANES - 1) / (4 * LANES);
+    log_memory_run(make(memory_insn(0, 0, 1, 0, 1, 8), 0, 0, bytes, 0, base_a + 2, 0), '0, 1'b0,
+                   $sformatf("vle8.v of %0d bytes at base mod 4 = 2", bytes));
+    span = span_of(base_a, base_a + 32'h0100);
+    $display("vlsu vle8.v of %0d bytes at base mod 4 = 2: %0d requests in %0d cycles", bytes,
+             span.grants, span.cycles);
+    check_named(span.first >= 0 && span.cycles == batches && span.last - span.first + 1 == batches,
+                "vlsu_batch_count", $sformatf(
+                "vle8.v of %0d bytes at base mod 4 = 2 (%0d cycles with a request, expected %0d)",
+                bytes, span.cycles, batches));
+  end
 
   // Three LMUL 1 loads. The second follows the first without a gap, and the
   // third enters only once the first has committed, so its first request
