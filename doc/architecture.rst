@@ -1149,24 +1149,29 @@ the port queues. The check has a stage of its own because the PMP compares
 and the stall that a full queue raises would not fit in one cycle together.
 For the same reason the PMP registers are copied into the generator one
 cycle behind the CSRs, with the NAPOT masks already worked out. Each batch
-goes as one request per lane into that lane's two-entry port queue
+goes as one request per lane into that lane's four-entry port queue
 (``fm_vlsu_port``), and the queues issue independently, so a bank conflict
-on one lane does not stop the others.
+on one lane does not stop the others. A lane can fall three batches behind
+the others before its full queue stops the generator.
 
 * A unit-stride access that the core did not serialize cannot fault and
   lies in the local shared memory. We move it as whole words: batch ``k``
   fetches ``LANES`` consecutive words, and bytes are realigned across lanes
-  with the neighbouring word when the base is not word aligned. Such a
-  load takes one more batch than it has groups.
+  with the neighbouring word when the base is not word aligned. Such an
+  access takes ``ceil((base mod 4 + bytes) / (4 x LANES))`` batches, so a
+  misaligned one can take one batch more than it has groups.
 * Every other access (strided, indexed, and every serialized one) moves one
   element per lane per batch: batch ``k`` holds elements ``k * LANES`` to
   ``k * LANES + LANES - 1``. An element outside the local shared memory goes
   to the network interface as a single-word request tagged with its element
   index.
 
-Responses land in four batch rows (``fm_vlsu_commit``), by port for shared
+Responses land in eight batch rows (``fm_vlsu_commit``), by port for shared
 memory and by tag for the network interface, and rows are committed in
-order. A load is written to the register file only at commit, so chaining
+order. Without conflicts a row is taken for five cycles, from the push of
+its batch to the cycle in which the next batch can take it again, and a
+lane may lag three batches, so eight rows let the generator push a batch in
+every cycle whatever the queues allow. A load is written to the register file only at commit, so chaining
 sees nothing but a completed prefix, and an error stops the commit at the
 first failing element. The register-file write and the matching write front
 leave the commit logic through one register, so they reach the lanes and the
@@ -1177,12 +1182,12 @@ of working them out again from the mask.
 Memory instructions in flight
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An instruction leaves the generator when it has pushed its last batch into
-the port queues. It then drains: its requests wait in the queues, its
-responses land in the rows and its rows commit. While it drains, the next
-memory instruction can enter the generator, so the VLSU holds at most two
-instructions, one generating and one draining. The four response rows are
-shared, every row records which of the two it belongs to, and rows commit in
+An instruction leaves the generator's first stage when it has issued its
+last batch. It then drains: its last batches pass the later generator
+stages, its requests wait in the queues, its responses land in the rows and
+its rows commit. While it drains, the next memory instruction can enter the
+generator, so the VLSU holds at most two instructions, one generating and
+one draining. The eight response rows are shared, every row records which of the two it belongs to, and rows commit in
 order, which is program order. ``o_vdone`` and ``o_vmem_retire`` therefore
 also come in program order.
 
@@ -1194,8 +1199,11 @@ one of these holds:
   serialized, so faults, remote responses and ``vsoxei`` never share the
   VLSU with another instruction.
 * At least one of X and Y is a store and their word ranges overlap. Y then
-  waits until every request of X has been granted, that is until no port
-  queue holds an entry of X.
+  waits until every request of X has been granted, that is until no
+  generator stage and no port queue holds an entry of X.
+* Y is masked. It then waits until the generator holds no batch at all,
+  because stage 2 of the generator reads the one copy of ``v0`` that Y
+  loads.
 
 Two loads never wait for each other. The word range of a unit-stride access
 runs from the word of its element ``vstart`` to the word of its last byte.
@@ -1240,16 +1248,43 @@ where they share a register, and each instruction moves its own write front
 as its rows commit.
 
 In the RTL, ``fm_vlsu`` keeps two instruction slots, which instructions take
-in turn. The generator side works on one slot and the drain side on the
-other. An instruction is handed from the generator to the drain side when
-its last batch is in the queues and the drain side is free, and the next one
-can start in the same cycle. Before it starts, an instruction waits in a
+in turn. Stage 1 of the generator works on one slot and the drain side on
+the other. Stages 2 to 4 carry the slot of their batch and read that slot's
+fields, so they can still hold batches of the draining instruction while
+stage 1 works on the next one. An instruction is handed from the generator
+to the drain side when stage 1 has issued its last batch and the drain side
+is free, and the next one can start in the same cycle. Before it starts, an instruction waits in a
 decode register, where its derived fields (batch range, element count,
 realignment offset) and its word range are registered. The overlap check
 then compares registered ranges only. An instruction that finds the unit
 empty and the decode register free starts straight from the input queue,
 because it has nothing to check against. Its own range is worked out in the
-cycle after the start, before any younger instruction can look at it.
+cycle after the start. A younger store, or a load behind a store, checks
+it only once it is valid.
+
+A start normally spends one cycle in the init state, in which stage 1 forms
+the register words of the first batch. That would leave a hole of one cycle
+between two long loads, so a plain instruction waiting in the decode
+register skips it. The decode register also keeps the register words of its
+first batch, and in the start cycle stage 1 takes them and the decode
+register's fields in place of its own registers, so the first batch can
+issue right after the previous instruction's last one. This follow start
+needs a permission (``follow_ok_r``) that is registered, so that the select
+in front of the scoreboard query is driven almost from flops. The
+permission is worked out from the instructions that the decode register and
+stage 1 will hold in the next cycle: a running instruction in stage 1 that
+is neither masked nor serialized, one of the same kind in the decode
+register, and both loads or disjoint ranges. Any start or load of the
+decode register clears it for a cycle, because it then describes a pair that
+no longer exists. Every other start (into an idle generator, after a masked
+instruction, or behind an overlapping store) keeps the init cycle, because
+its conditions are too deep to put in front of the query.
+
+The address accumulators of stage 2 belong to the instruction in stage 2,
+so they load when stage 1 issues the first batch of the next instruction,
+not at its start. Issue implies that the pipeline does not stall, so a
+batch of the older instruction in stage 2 moves on in the same cycle and the
+load simply takes the place of its step.
 
 The response rows form a ring. A batch takes the next row when it enters
 the queues, and rows commit from the oldest one, so the rows of Y simply
@@ -1262,7 +1297,7 @@ takes its first row exactly where the commit logic looks next, whether it
 is serialized or not. The last group of an unaligned
 word-mode load is written in a cycle of its own after its last row, and no
 row commits in that cycle. An instruction is done once it is on the drain
-side and no row of its slot is left.
+side and neither a row nor a generator stage holds a batch of its slot.
 
 Each lane queue entry carries its direction and slot, because entries of a
 load and a store of two instructions can sit in the queues together. The
@@ -1286,9 +1321,13 @@ instruction, which is the only one when it is serialized.
      - ``fm_vlsu``
      - A row of the younger instruction commits only when the older one has
        no row left
-   * - ``p_range_ready``
+   * - ``p_follow_handover``
      - ``fm_vlsu``
-     - The older range is ready when a younger instruction checks it
+     - A follow start comes only with the handover of a running unmasked
+       instruction, and its own instruction is unmasked
+   * - ``p_masked_start_idle``
+     - ``fm_vlsu``
+     - A masked instruction starts only into an empty generator
    * - ``p_no_request_over_older_store``
      - ``fm_vlsu_port``
      - No lane request goes to a word that an entry of the other
@@ -1325,10 +1364,13 @@ one finish.
      - Two in flight
    * - LMUL 8 store, then a load of a disjoint range
      - 53 cycles
-     - 48 cycles
+     - 37 cycles
    * - Four LMUL 1 stores, each followed by a load of a disjoint range
      - 91 cycles
-     - 56 cycles
+     - 41 cycles
+
+With four rows, two-entry queues and an init cycle at every start, the two
+cases took 48 and 56 cycles.
 
 In a serialized instruction the generator checks every active element
 (alignment, address map, PMP) and cuts the batch at the first faulting one,
@@ -1508,8 +1550,8 @@ in a cycle booked for it.
      - no cycle lost, and the NLU issues back to back beside every stream
      - the same
    * - Softmax of a 256-element Q7.8 row, first load to last store
-     - 232 cycles (target 256)
-     - 477 cycles (no target)
+     - 229 cycles (target 256)
+     - 461 cycles (no target)
 
 Dot products beside memory instructions took 212 cycles while the
 scoreboard's eight entries retired in program order. A load held the oldest
@@ -1520,7 +1562,7 @@ no longer waits long for room in its port queue, so the dot products run
 back to back beside them on both builds. The banks cost the small build's
 softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
-build.
+build, and the full request rate of the load-store unit to 229 and 461.
 
 Kernels and the targets
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -432,6 +432,111 @@ list in the README repeats every row that is not yet covered.
        for 0, 1 and 2 cycles before eight ALU instructions, checking the
        cycle count and the testbench's count of trace hold cycles)
      - passes. With four entries it fails at the one-cycle case.
+   * - R-15
+     - The follow start of the load-store unit lets C start unchecked.
+       ``vle32.v`` at LMUL 8 (A) is handed over with the decode register
+       empty, so the generator goes idle while A drains. A one-batch
+       ``vle32.v v1, (a1)`` (B) reaches the decode register and starts
+       from the idle generator, and C comes right behind it. A permission
+       formed in B's start cycle from B and the stale copy of A reads 1 in
+       the next cycle, when B has issued its only batch, so C starts
+       without being checked against B. With C = ``vse32.v v2, (a1+4)``,
+       C's lane 0 and B's lane 1 go to the same word, and if another port
+       holds that bank for a cycle, C's store can win and B loads C's data.
+       With C a serialized remote load, C shares the unit and aligns the
+       ring before B's row, so its network tags name the wrong rows.
+     - serious
+     - The permission (``follow_ok_r``) is formed from the instructions
+       that the decode register and stage 1 will hold in the next cycle.
+       Any start or decode-register load clears it, and it needs a running
+       instruction in stage 1 that is neither masked nor serialized and is
+       not being handed over. ``p_follow_handover`` checks the result.
+     - ``make test-vector``: the sequence with C a store whose lane 0
+       meets B's lane 1 while that bank is held for 1 to 4 cycles, and
+       with C a serialized remote load, each with B sent 0 to 9 cycles
+       after A's handover, checked against the model with
+       ``p_no_request_over_older_store`` and ``p_serial_alone`` on
+     - passes on both builds. With the permission formed without these
+       conditions, the first case of the sequence stops at
+       ``p_start_free``.
+   * - R-16
+     - Every unmasked start from the decode register skipping the init
+       cycle puts the older-slot select, two range compares and the
+       queue-empty term of the store-overlap rule in front of the
+       scoreboard query. Each compare is about half a 32-bit add, about
+       0.6 to 0.9 ns in all, on the hazard path that has the worst slack
+       in ``fm_vector`` (+0.305 ns).
+     - serious
+     - Only a start with the registered permission (R-15) skips the init
+       cycle. A start into an idle generator, behind a masked instruction
+       or behind an overlapping store keeps it.
+     - ``make test-vector``: ``vlsu_masked_gap`` and ``vlsu_overlap_gap``
+       measure the init cycle (gaps of 2 and 6 cycles). Timing:
+       ``make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1``
+     - the gaps pass on both builds. The synthesis run is open.
+   * - R-17
+     - Masked after masked. With the handover at the last issue, an idle
+       stage 1 no longer means an empty generator. A masked A whose last
+       batch is held in stage 2 by a full lane queue for three cycles or
+       more lets a masked M start, pass its init and mask cycles and
+       overwrite the mask copy. A's batch then leaves stage 2 with M's
+       mask, so a masked store writes bytes that are masked off.
+     - minor
+     - A masked instruction starts only when no batch is left in the
+       generator. ``p_masked_start_idle`` checks it.
+     - ``make test-vector``: the assertion in every run, including the
+       overlapping pairs with held lanes, and ``vlsu_masked_entry_gap``
+       (a masked LMUL 8 load starts 6 cycles after the last request of the
+       load before it). No directed test holds a masked batch in stage 2.
+     - passes on both builds
+   * - R-18
+     - The specification gave a gap of 0 between any two plain accesses.
+       A third access waits until the first one has committed, 9 cycles
+       after its last request, so with three LMUL 1 ``vle32.v`` the third
+       waits 6 cycles after the second. The gap also grows when the next
+       access arrives late or the scoreboard holds its first batch.
+     - minor
+     - The timing table gives the conditions of the gap of 0 and a row for
+       the access after the next one.
+     - ``make test-vector``: ``vlsu_load_gap`` and ``vlsu_three_loads``
+     - passes on both builds
+   * - R-19
+     - "One more batch when the base is not word aligned" is wrong for
+       short accesses: ``vle8.v`` with ``vl`` = 4 at ``base mod 4`` = 2
+       takes one batch, not two.
+     - minor
+     - The specification gives ``ceil((base mod 4 + bytes) / (4 x LANES))``.
+     - ``make test-vector``: ``vlsu_batch_count`` (4 and 4 x ``LANES``
+       bytes at ``base mod 4`` = 2)
+     - passes on both builds
+   * - R-20
+     - An unmasked access behind a masked one was allowed to follow in the
+       text, but the permission excludes a masked instruction in stage 1,
+       and no row gave its timing.
+     - minor
+     - One rule: an unmasked access behind a masked one keeps the init
+       cycle, and the timing table gives its gap of 2 cycles.
+     - ``make test-vector``: ``vlsu_masked_gap``
+     - passes on both builds
+   * - R-21
+     - Widths left at four rows and two queue entries. ``i_window`` of
+       ``fm_vlsu_commit`` is 3 bits, the unused count of the lane queues
+       in ``fm_vlsu_port`` is 2 bits against a 3-bit count, the copy of
+       the queues behind ``p_no_request_over_older_store`` is written for
+       two entries, the module headers and the architecture still say two
+       entries and four rows, and the gating table's source hash is stale.
+     - minor
+     - The window and ``i_window`` take ``LSU_ROW_W + 1`` bits, the unused
+       count follows the queue depth, the copy shifts over any depth, and
+       the headers, the architecture and the gating table are updated.
+     - ``make lint-large lint-small``, ``p_shadow_head`` in every
+       ``make test-vector`` run, ``make test-gating-table``
+     - see the run record of this change
+
+The full-rate request path of the load-store unit (eight rows, four-entry
+lane queues and the follow start) was reviewed from a written proposal
+against the RTL and the proposal's cycle traces, without simulation, and
+R-15 to R-21 came out of that review.
 
 The core's registered data request and the per-unit reset registers were
 reviewed from a written proposal against the interface specification, the

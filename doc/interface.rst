@@ -864,6 +864,70 @@ faulting element stops it: elements before it are written, none after it,
 a load or store access fault, or a misaligned fault for an element that is
 not naturally aligned. An error response counts as a fault of its element.
 
+Vector memory timing
+~~~~~~~~~~~~~~~~~~~~
+
+A unit-stride or strided access that is not serialized is cut into batches
+of one request per lane, and every lane of the local shared memory port can
+send one request per cycle. A unit-stride access with ``vstart`` = 0 takes
+``ceil((base mod 4 + bytes) / (4 x LANES))`` batches, where ``bytes`` is
+``vl`` times the element size (``ceil(vl / 8)`` for ``vlm.v`` and
+``vsm.v``). A ``vle8.v`` with ``vl`` = 4 at a base with ``base mod 4`` = 2
+thus takes one batch, and one with ``vl`` = 4 x ``LANES`` at the same base
+takes two (check ``vlsu_batch_count``). A strided access takes
+``ceil(vl / LANES)`` batches.
+
+The table holds for accesses to the local shared memory when every bank
+grants every request in the cycle it is made. A bank conflict delays the
+lane that lost it, so the figures are then lower bounds. In the table, A is
+an access and B the next vector memory access of the same hart, and both
+are unmasked unless the row says otherwise.
+
+.. list-table:: Vector memory timing
+   :header-rows: 1
+
+   * - Sequence
+     - Cycles
+     - Check in ``make test-vector``
+   * - From the cycle the vector unit accepts an access, with no other
+       memory access in the load-store unit, to its first request
+     - 8
+     - ``vlsu_first_request``
+   * - From the first to the last request of one access
+     - one per batch, every lane with an active element requesting in
+       every cycle
+     - ``vlsu_load_rate``, ``vlsu_store_rate``, ``vlsu_strided_rate``,
+       ``vlsu_strided_reverse_rate``, ``vlsu_strided16_rate``
+   * - Between the last request of A and the first of B, when A and B are
+       both loads or their word ranges are disjoint, B is waiting in the
+       load-store unit when A's last batch is generated, the access before
+       A has committed its last response by then, and the scoreboard does
+       not hold B's first batch
+     - 0
+     - ``vlsu_load_gap``, ``vlsu_three_loads``
+   * - From the last request of A to the first request of the access after
+       B
+     - at least 9
+     - ``vlsu_three_loads``
+   * - Between the last request of a masked A and the first of B
+     - 2
+     - ``vlsu_masked_gap``
+   * - Between the last request of A and the first of a masked B
+     - 6
+     - ``vlsu_masked_entry_gap``
+   * - Between the last grant of A and the first request of B, when one of
+       them is a store and their word ranges overlap
+     - 6
+     - ``vlsu_overlap_gap``
+
+The third row comes from the load-store unit holding at most two accesses:
+the access after B enters only once A has committed. Its first request
+thus follows B's last without a gap when B has at least 8 batches. An
+unaligned unit-stride load as A writes its last group in a cycle of its
+own after its last commit, which delays the access after B by that cycle.
+Serialized accesses (indexed ones, remote ones and every one that can
+fault) have no rate guarantee.
+
 Custom-0 instructions
 ~~~~~~~~~~~~~~~~~~~~~
 
