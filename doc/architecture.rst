@@ -1624,34 +1624,38 @@ figures (253, 322 and 387 cycles) depended on the seed.
      - 568.0
      - 94.6
    * - Read-after-write
-     - 1.6
+     - 0.0
      -
    * - Queue of the multiply pipe full
      -
-     - 459.4
+     - 456.6
    * - Queue of the ALU full
      -
      - 20.5
+   * - Waiting for scalar stores
+     -
+     - 0.9
    * - Empty
-     - 12.5
+     - 12.2
      - 7.6
    * - Clock gated
      - 1.6
      - 1.6
    * - Total
-     - 583.7
-     - 583.7
+     - 581.8
+     - 581.8
 
-The multiply pipe is idle for 126 of the 4,670 cycles: 44 at the start,
-before the first B and A words have arrived, 6 to 8 at each block
-boundary, where the clears and the bias wait in the ALU's queue so that
-the sequencer cannot hand out the next block's first dot product, and 34
-at the end, while the last packing and store drain. The kernel reaches
-87.7% of peak on seeds 1 to 3.
+The multiply pipe is idle for 111 of the 4,655 cycles: at the start, before
+the first B and A words have arrived, at each block boundary, where the
+clears and the bias wait in the ALU's queue so that the sequencer cannot
+hand out the next block's first dot product, and at the end, while the
+last packing and store drain. With four response rows and an init cycle
+at every memory start it was idle for 126 of 4,670 cycles. The kernel
+reaches 88.0% of peak on seeds 1 to 3.
 
 Softmax of a 256-element row needs 128 NLU cycles: ``vexp.vx`` and
 ``vrecmul.vx`` over two LMUL 8 groups of 128 16-bit elements each, at four
-elements per cycle. The rest of the 253 cycles is the critical path
+elements per cycle. The rest of the 250 cycles is the critical path
 around them, as a cycle trace of the row shows (``+profile_trace``).
 
 .. list-table:: Softmax warm row, core 0 alone (``softmax_target``, seed 1)
@@ -1660,13 +1664,13 @@ around them, as a cycle trace of the row shows (``+profile_trace``).
    * - Step
      - Cycles
    * - Two ``vle16.v`` and the maximum, to ``vmv.x.s`` in the core
-     - 67
+     - 65
    * - ``vexp.vx`` issued
      - 7
    * - Exponentials in the NLU
      - 64
    * - Last sum group, reduction tree and ``vmv.x.s``
-     - 22
+     - 21
    * - ``vrecmul.vx`` issued
      - 7
    * - Reciprocal multiplies in the NLU
@@ -1674,14 +1678,16 @@ around them, as a cycle trace of the row shows (``+profile_trace``).
    * - Last store and ``fence``
      - 22
 
-The two loads take 48 cycles for 32 cycles of bank requests, because the
-load-store unit pauses one cycle in every five and four cycles between the
-two instructions. We have not yet looked into the cause. The maximum uses
+The two loads request in 32 consecutive cycles, one batch per cycle, from
+the 10th cycle of the row on. They took 48 cycles while the load-store unit
+had four response rows and an init cycle at every start. The maximum uses
 two chained ``vredmax.vs``, because the first one then runs beside the
 second load, which saves about 16 cycles against a ``vmax.vv`` followed by
-one reduction. The row loop is 106 bytes and sits in four aligned lines, so
+one reduction. The second reduction now waits 8 cycles for the first one's
+result from the reduction tree, so the faster loads shorten the maximum by
+only two cycles. The row loop is 106 bytes and sits in four aligned lines, so
 the second row of a pair fetches nothing. With every core on its own row
-at once, rows are placed eight banks apart, and the worst core takes 255
+at once, rows are placed eight banks apart, and every core takes 250
 cycles. The figures do not change over seeds 1 to 5.
 
 Mesh, network interface and memory tile

@@ -531,7 +531,8 @@ list in the README repeats every row that is not yet covered.
        the headers, the architecture and the gating table are updated.
      - ``make lint-large lint-small``, ``p_shadow_head`` in every
        ``make test-vector`` run, ``make test-gating-table``
-     - see the run record of this change
+     - passes: lint on both builds, the copy check in every run of
+       ``make test-vector`` and the regenerated gating table
 
 The full-rate request path of the load-store unit (eight rows, four-entry
 lane queues and the follow start) was reviewed from a written proposal

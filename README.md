@@ -104,16 +104,16 @@ those of the specification.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 232 cycles (small build: 477) | `make test-vector` |
-| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 253 cycles on every core in both cases, on seeds 1 to 5 (first row of a pair: 253 to 522 cycles, depending on the seed's instruction-cache refills; small build: 600) | `make test-top` (`softmax_target`, `softmax_random`) |
+| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 229 cycles (small build: 461) | `make test-vector` |
+| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564) | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
-| A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 48 cycles, four LMUL 1 pairs 56 cycles (53 and 91 one instruction at a time) | `make test-vector` |
-| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.03 MAC per cycle per core, 87.7%, on seeds 1 to 3 (whole kernel with its DMA: 52.6%, 50.1% and 39.8%; small build: 7.10 of 8, 88.8%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.0% of 209,809 flop bits (small build: 92.5% of 81,161) | `make test-top` (`gating_barrier`) |
+| A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 41 cycles (53 and 91 one instruction at a time) | `make test-vector` |
+| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.1% of 217,417 flop bits (small build: 92.7% of 83,137) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
@@ -182,10 +182,10 @@ top-level tests and missed coverage checks are listed in
   other cycle (16 of 32 cycles lost for sixteen LMUL 1 instructions), because
   each 16-bit NLU group writes one register-file bank in two consecutive
   cycles. The bank rules allow this, and no target depends on it.
-- Softmax's two LMUL 8 loads take 48 cycles for 32 cycles of bank requests,
-  because the load-store unit pauses one cycle in five and four cycles
-  between the two loads. The softmax target is met with 3 cycles to spare,
-  so a small change in core or vector timing can push it over.
+- The softmax target is met with 6 cycles to spare (250 of 256). Its two
+  loads now request in 32 consecutive cycles, and the row is bound by the
+  chained maximum and the NLU, so a small change in core or vector timing
+  can still push it over.
 - `fm_cluster` has not yet been timed with the core's registered data
   request. The last run, with the unit reset registers and the old core,
   misses 400 MHz at -902.3 ps before placement (6,843 negative endpoints),
