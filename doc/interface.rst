@@ -920,7 +920,7 @@ are unmasked unless the row says otherwise.
      - 6
      - ``vlsu_overlap_gap``
 
-The third row comes from the load-store unit holding at most two accesses:
+The fourth row comes from the load-store unit holding at most two accesses:
 the access after B enters only once A has committed. Its first request
 thus follows B's last without a gap when B has at least 8 batches. An
 unaligned unit-stride load as A writes its last group in a cycle of its
