@@ -1422,7 +1422,7 @@ Decisions for the specification
 Area
 ~~~~
 
-A vector unit of the large build maps to 391,128 ASAP7 cells, nearly nine
+A vector unit of the large build maps to 401,661 ASAP7 cells, about nine
 times the 44,677 of the scalar core beside it. The table splits them by
 submodule, as ``make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1`` reports
 them before placement (the run keeps the hierarchy, so no logic is shared
@@ -1436,41 +1436,45 @@ flops, which is why the lanes take most of the area.
      - Cells
      - Worst setup slack, slow corner
    * - Four lanes, without their NLU and multiply pipes (register-file banks, ALU elements, clock gates)
-     - 170,080
-     - +462.1 ps
+     - 170,716
+     - +391.9 ps
    * - Four lane multiply pipes
      - 65,656
      - +981.2 ps
    * - Four lane NLUs
-     - 45,580
-     - +1143.8 ps
+     - 45,172
+     - +1157.8 ps
    * - Load-store unit
-     - 42,981
-     - +471.2 ps
+     - 53,137
+     - +402.3 ps
    * - ALU controller with the mask unit and the reduction tree
-     - 26,993
-     - +624.2 ps
+     - 27,050
+     - +562.0 ps
    * - Scoreboard
      - 15,770
-     - +304.9 ps
+     - +219.4 ps
    * - NLU controller
-     - 11,107
-     - +783.4 ps
+     - 11,199
+     - +785.9 ps
    * - Multiply controller
      - 10,057
-     - +833.6 ps
+     - +726.7 ps
    * - Sequencer, without the scoreboard
      - 2,463
      - +870.1 ps
    * - Bank arbiter
      - 313
-     - +963.3 ps
+     - +904.3 ps
    * - Top-level glue
      - 128
-     - +1584.8 ps
+     - +1579.8 ps
 
-The worst path of the unit runs from the multiply controller's group
-counter through the scoreboard's hazard check into its pending bits.
+The worst path of the unit runs from the drain state of the load-store
+unit through the select of the follow start, the scoreboard query and its
+hazard check into the scoreboard's pending bits. Before the follow start
+the same check was reached from the multiply controller's group counter,
+with +304.9 ps. Slacks of units that did not change move by up to 70 ps
+from one synthesis run to the next.
 
 Verification
 ~~~~~~~~~~~~
