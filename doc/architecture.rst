@@ -1473,8 +1473,8 @@ The worst path of the unit runs from the drain state of the load-store
 unit through the select of the follow start, the scoreboard query and its
 hazard check into the scoreboard's pending bits. Before the follow start
 the same check was reached from the multiply controller's group counter,
-with +304.9 ps. Slacks of units that did not change move by up to 70 ps
-from one synthesis run to the next.
+with +304.9 ps. The lanes, which the follow start did not touch, went
+from +462.1 to +391.9 ps between the two runs.
 
 Verification
 ~~~~~~~~~~~~
