@@ -17,7 +17,7 @@ bind fm_cluster fm_dv_cover_cluster #(
     .BARRIERS(NUM_BARRIERS)
 ) u_dv_cover_cluster (
     .i_clk            (i_clk),
-    .i_rst_n          (cluster_rst_n),
+    .i_rst_n          (u_ebp.i_cluster_rst_n),
     .i_req_valid      (tcdm_req_valid),
     .i_req            (tcdm_req),
     .i_barrier_release(u_ebp.bar_release),
