@@ -18,10 +18,10 @@ TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant gemm
 TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
-	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma
+	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma qchannel_clusters barrier_dma_align
 TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
 	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic mesh_order mesh_dma mesh_drain reset_epoch \
-	reset_epoch_load mesh_drain_loads reset_ndmreset_dma
+	reset_epoch_load mesh_drain_loads reset_ndmreset_dma dma_random
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted reset_idle_cluster counters_software counters_vector_stall counters_gated \
 	counters_abstract
@@ -65,6 +65,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGR
 TOP_PROGRAMS += $(SW_BUILD)/top/fence_vector_store.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf)
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -92,7 +93,7 @@ top_trace_sv := $(if $(filter 1,$(TOP_TRACE)),$(addprefix dv/harness/,fm_dv_comm
 top_trace_define := $(if $(filter 1,$(TOP_TRACE)),-DFM_DV_TRACE)
 top_waves_flags := $(if $(filter 1,$(TOP_WAVES)),--trace-fst)
 top_waves_define := $(if $(filter 1,$(TOP_WAVES)),-DFM_WAVES)
-top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor.sv fm_dv_issue_monitor.sv \
+top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor.sv fm_dv_issue_monitor.sv fm_dv_sync_monitor.sv \
 	fm_dv_power_bind.sv)
 # The debug module's port monitor rides with the power monitors, which every build has
 top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv

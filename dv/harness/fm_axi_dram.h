@@ -57,6 +57,7 @@ class AxiDram : public Agent {
   // latency_max] instead of the settings' one, for reads from AR and for
   // writes from the last W beat. The first matching range counts.
   void add_delay_range(uint32_t base, uint32_t size, unsigned latency_min, unsigned latency_max);
+  void clear_delay_ranges() { delay_ranges_.clear(); }
 
   // Backdoor
   void read(uint32_t address, void *data, size_t length) const;

@@ -2,7 +2,9 @@
 #include "fm_test_util.h"
 
 #include <algorithm>
+#include <iterator>
 #include <map>
+#include <random>
 
 namespace fmh {
 
@@ -1225,6 +1227,221 @@ std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(sim.env.cycle), checked, sim.dram.settings.describe().c_str());
 }
 
+// Random DMA shapes between DRAM, shared memory and L2
+
+constexpr uint32_t kDmaRegionBytes = 8192;
+constexpr uint32_t kDmaWindowBytes = 4096;
+constexpr uint32_t kDmaTcdmWindow = kTcdmBase + 0x2000;
+constexpr uint32_t kDmaL2Window = kL2Base + 0x10000;
+constexpr unsigned kDmaRandomDescriptors = 20;
+constexpr uint32_t kDmaBlockBytes = AxiDram::kMaxBeats * AxiDram::kBusBytes;
+constexpr unsigned kDmaTableEntries = 96;
+constexpr unsigned kDmaEntryWords = 10;
+constexpr uint32_t kDescriptorDone = 1;
+
+struct DmaDescriptor {
+  uint32_t source;
+  uint32_t destination;
+  uint32_t length;
+  int32_t source_stride1;
+  int32_t destination_stride1;
+  uint32_t count1;
+  int32_t source_stride2;
+  int32_t destination_stride2;
+  uint32_t count2;
+};
+
+// One memory window as the harness sees it, with its expected contents
+struct DmaSpace {
+  const char *name;
+  uint32_t base;
+  uint32_t size;
+  std::vector<uint8_t> bytes;
+};
+
+int32_t random_stride(Random &random, uint32_t least, uint32_t spread, double negative) {
+  const int32_t magnitude = static_cast<int32_t>(least + 4 * random.range(0, spread / 4));
+  return random.chance(negative) ? -magnitude : magnitude;
+}
+
+// Lowest and highest row offset of a shape relative to its first row
+std::pair<int64_t, int64_t> row_span(int32_t stride1, uint32_t count1, int32_t stride2, uint32_t count2) {
+  int64_t low = 0;
+  int64_t high = 0;
+  for (int64_t i : {int64_t{0}, int64_t{count2} - 1}) {
+    for (int64_t j : {int64_t{0}, int64_t{count1} - 1}) {
+      const int64_t offset = i * stride2 + j * stride1;
+      low = std::min(low, offset);
+      high = std::max(high, offset);
+    }
+  }
+  return {low, high};
+}
+
+// A first row that keeps every row of the shape inside the window, at a random word offset
+bool place(Random &random, const DmaSpace &space, uint32_t length, int32_t stride1, uint32_t count1, int32_t stride2,
+           uint32_t count2, uint32_t &address) {
+  const auto [low, high] = row_span(stride1, count1, stride2, count2);
+  const int64_t first = -low;
+  const int64_t last = static_cast<int64_t>(space.size) - length - high;
+  if (last < first) return false;
+  address = space.base + static_cast<uint32_t>(first + 4 * random.range(0, static_cast<uint32_t>((last - first) / 4)));
+  return true;
+}
+
+// Rows of up to 1280 bytes in 1D, 2D and 3D shapes. Destination rows never
+// overlap, so the result does not depend on the order of the bursts.
+DmaDescriptor random_descriptor(Random &random, const DmaSpace &from, const DmaSpace &to) {
+  for (;;) {
+    DmaDescriptor d{};
+    const uint32_t kind = random.range(0, 99);
+    d.length = 4 * (kind < 35 ? random.range(1, 32) : kind < 80 ? random.range(33, 128) : random.range(129, 320));
+    d.count1 = random.chance(0.8) ? random.range(2, 4) : 1;
+    d.count2 = random.chance(0.5) ? random.range(2, 3) : 1;
+    d.destination_stride1 = random_stride(random, d.length, 64, 0.25);
+    d.destination_stride2 = random_stride(random, d.count1 * (d.length + 64), 64, 0.25);
+    d.source_stride1 = random_stride(random, 0, d.length + 64, 0.25);
+    d.source_stride2 = random_stride(random, 0, 2 * d.length + 64, 0.25);
+    if (place(random, from, d.length, d.source_stride1, d.count1, d.source_stride2, d.count2, d.source) &&
+        place(random, to, d.length, d.destination_stride1, d.count1, d.destination_stride2, d.count2, d.destination)) {
+      return d;
+    }
+  }
+}
+
+// The copy as the interface specification defines it, on the harness's windows
+void apply_descriptor(const DmaDescriptor &d, const DmaSpace &from, DmaSpace &to) {
+  for (uint32_t i = 0; i < d.count2; ++i) {
+    for (uint32_t j = 0; j < d.count1; ++j) {
+      const uint32_t source = d.source + i * d.source_stride2 + j * d.source_stride1 - from.base;
+      const uint32_t destination = d.destination + i * d.destination_stride2 + j * d.destination_stride1 - to.base;
+      std::copy_n(from.bytes.begin() + source, d.length, to.bytes.begin() + destination);
+    }
+  }
+}
+
+std::string test_dma_random(Sim &sim, const Options &options) {
+  start(sim, 3000000);
+  ProgramRun run(sim, program_path(options, "top/dma_random"));
+  const Program &program = run.program;
+
+  enum : unsigned { kSource, kTarget, kTcdm, kL2 };
+  std::vector<DmaSpace> spaces = {
+      {"DRAM source", program.symbol("dma_source"), kDmaRegionBytes, run.preload_random("dma_source")},
+      {"DRAM target", program.symbol("dma_target"), kDmaRegionBytes, run.preload_random("dma_target")},
+      {"shared memory", kDmaTcdmWindow, kDmaWindowBytes, std::vector<uint8_t>(kDmaWindowBytes)},
+      {"L2", kDmaL2Window, kDmaWindowBytes, std::vector<uint8_t>(kDmaWindowBytes)},
+  };
+  DmaSpace dump{"dump", program.symbol("dma_dump"), kDmaRegionBytes, std::vector<uint8_t>(kDmaRegionBytes)};
+
+  std::vector<DmaDescriptor> table;
+  auto linear = [&](uint32_t source, uint32_t destination, uint32_t length) {
+    table.push_back({source, destination, length, 0, 0, 1, 0, 0, 1});
+  };
+
+  // Both windows start from DRAM data, so that every byte read later is known
+  linear(spaces[kSource].base, kDmaTcdmWindow, kDmaWindowBytes);
+  std::copy_n(spaces[kSource].bytes.begin(), kDmaWindowBytes, spaces[kTcdm].bytes.begin());
+  linear(spaces[kSource].base + kDmaWindowBytes, kDmaL2Window, kDmaWindowBytes);
+  std::copy_n(spaces[kSource].bytes.begin() + kDmaWindowBytes, kDmaWindowBytes, spaces[kL2].bytes.begin());
+
+  // Most descriptors read or write DRAM, where their bursts are seen
+  static const std::pair<unsigned, unsigned> kDramRoutes[] = {
+      {kSource, kTcdm}, {kSource, kL2}, {kSource, kTarget}, {kTcdm, kTarget}, {kL2, kTarget}};
+  static const std::pair<unsigned, unsigned> kLocalRoutes[] = {{kTcdm, kL2}, {kL2, kTcdm}};
+  std::map<std::string, unsigned> routes;
+  for (unsigned n = 0; n < kDmaRandomDescriptors; ++n) {
+    Random &random = sim.env.random;
+    const auto [from, to] = random.chance(0.85) ? kDramRoutes[random.range(0, std::size(kDramRoutes) - 1)]
+                                                : kLocalRoutes[random.range(0, std::size(kLocalRoutes) - 1)];
+    const DmaDescriptor d = random_descriptor(random, spaces[from], spaces[to]);
+    apply_descriptor(d, spaces[from], spaces[to]);
+    table.push_back(d);
+    ++routes[format("%s to %s", spaces[from].name, spaces[to].name)];
+  }
+
+  // One row per burst length from DRAM to DRAM, each inside a 256-byte block
+  // on both sides and with the same word offset in its first beat, so that
+  // its read and its write take exactly that many beats
+  std::vector<unsigned> lengths(AxiDram::kMaxBeats);
+  for (unsigned beats = 1; beats <= AxiDram::kMaxBeats; ++beats) lengths[beats - 1] = beats;
+  std::shuffle(lengths.begin(), lengths.end(), std::mt19937(sim.env.random.word()));
+  for (unsigned beats : lengths) {
+    Random &random = sim.env.random;
+    const uint32_t first_word = random.range(0, 3);
+    const uint32_t last_word = random.range(beats == 1 ? first_word : 0, 3);
+    const uint32_t length = AxiDram::kBusBytes * (beats - 1) + 4 * (last_word + 1) - 4 * first_word;
+    auto start = [&](const DmaSpace &space) {
+      const uint32_t block = random.range(0, space.size / kDmaBlockBytes - 1) * kDmaBlockBytes;
+      return space.base + block + AxiDram::kBusBytes * random.range(0, AxiDram::kMaxBeats - beats) + 4 * first_word;
+    };
+    const DmaDescriptor d{start(spaces[kSource]), start(spaces[kTarget]), length, 0, 0, 1, 0, 0, 1};
+    apply_descriptor(d, spaces[kSource], spaces[kTarget]);
+    table.push_back(d);
+  }
+
+  // Both windows end up in DRAM, where every byte is compared
+  linear(kDmaTcdmWindow, dump.base, kDmaWindowBytes);
+  std::copy_n(spaces[kTcdm].bytes.begin(), kDmaWindowBytes, dump.bytes.begin());
+  linear(kDmaL2Window, dump.base + kDmaWindowBytes, kDmaWindowBytes);
+  std::copy_n(spaces[kL2].bytes.begin(), kDmaWindowBytes, dump.bytes.begin() + kDmaWindowBytes);
+
+  if (table.size() > kDmaTableEntries) throw TestFailure("the descriptor table is longer than the program's");
+  std::vector<uint32_t> words = {static_cast<uint32_t>(table.size())};
+  for (const DmaDescriptor &d : table) {
+    const uint32_t entry[kDmaEntryWords] = {d.source,
+                                            d.destination,
+                                            d.length,
+                                            static_cast<uint32_t>(d.source_stride1),
+                                            static_cast<uint32_t>(d.destination_stride1),
+                                            d.count1,
+                                            static_cast<uint32_t>(d.source_stride2),
+                                            static_cast<uint32_t>(d.destination_stride2),
+                                            d.count2,
+                                            0};
+    words.insert(words.end(), std::begin(entry), std::end(entry));
+  }
+  run.preload(program.symbol("dma_table"), words.data(), words.size() * 4);
+
+  run.boot(1);
+  run.finish_passed(2500000);
+  const uint64_t cycles = sim.env.cycle;
+
+  const uint32_t statuses = program.symbol("dma_statuses");
+  for (size_t n = 0; n < table.size(); ++n) {
+    const uint32_t status = sim.dram.read32(statuses + 4 * static_cast<uint32_t>(n));
+    if (status != kDescriptorDone) throw TestFailure(format("descriptor %zu completed with status %u", n, status));
+  }
+
+  auto expect_bytes = [&](const DmaSpace &space) {
+    std::vector<uint8_t> seen(space.size);
+    sim.dram.read(space.base, seen.data(), space.size);
+    for (uint32_t i = 0; i < space.size; ++i) {
+      if (seen[i] != space.bytes[i]) {
+        throw TestFailure(format("%s byte at 0x%08x is 0x%02x, expected 0x%02x", space.name, space.base + i, seen[i],
+                                 space.bytes[i]));
+      }
+    }
+  };
+  expect_bytes(spaces[kTarget]);
+  expect_bytes(dump);
+  run.compare("dma_statuses", "dma_statuses_end");
+  run.compare("dma_target", "dma_dump_end");
+
+  unsigned read_lengths = 0;
+  unsigned write_lengths = 0;
+  for (unsigned beats = 1; beats <= AxiDram::kMaxBeats; ++beats) {
+    read_lengths += sim.dram.cover[format("ar_beats_%u", beats)] != 0;
+    write_lengths += sim.dram.cover[format("aw_beats_%u", beats)] != 0;
+  }
+  std::string mix;
+  for (const auto &[route, count] : routes) mix += format("%s%s %u", mix.empty() ? "" : ", ", route.c_str(), count);
+  return format("cycles=%llu descriptors=%zu (%s, and one DRAM row per burst length), %u bytes checked, burst "
+                "lengths ar %u/16 aw %u/16, axi: %s compare=%s",
+                static_cast<unsigned long long>(cycles), table.size(), mix.c_str(), 2 * kDmaRegionBytes,
+                read_lengths, write_lengths, sim.dram.settings.describe().c_str(), run.mode().c_str());
+}
+
 const RegisterTests registered({
     {"mesh_traffic", false, test_mesh_traffic},
     {"dma_queue", false, test_dma_queue},
@@ -1243,6 +1460,7 @@ const RegisterTests registered({
     {"mesh_drain_loads", false, test_mesh_drain_loads},
     {"mesh_dma", false, test_mesh_dma},
     {"reset_ndmreset_dma", false, test_reset_ndmreset_dma},
+    {"dma_random", false, test_dma_random},
 });
 
 }  // namespace

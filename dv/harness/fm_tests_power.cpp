@@ -775,6 +775,294 @@ std::string test_qchannel_barrier_dma(Sim &sim, const Options &options) {
                 runs, first, last, first - 1, last + 1, denies);
 }
 
+// Accept and deny on every cluster in turn
+
+constexpr uint32_t kClusterExit = 0x80;
+constexpr uint64_t kQuietWindow = 300;
+
+std::string test_qchannel_clusters(Sim &sim, const Options &options) {
+  start(sim, 1000000);
+  ProgramRun run(sim, program_path(options, "top/qchannel_clusters"), false);
+  const Program &program = run.program;
+  const uint32_t boots = program.symbol("cluster_boots");
+  const uint32_t waits = program.symbol("cluster_waits");
+  const uint32_t hashes = program.symbol("cluster_hashes");
+
+  uint32_t fetch_mask = 0;
+  for (unsigned c = 0; c < kBuild.clusters; ++c) fetch_mask |= 1u << (c * kBuild.cores);
+  run.boot(fetch_mask);
+
+  std::vector<uint32_t> expected_boots(kBuild.clusters, 1);
+  std::vector<uint32_t> expected_hashes(kBuild.clusters, 0);
+  auto wait_after = [&](unsigned c, uint32_t before, const char *what) {
+    sim.wait([&] { return sim.dram.read32(waits + 4 * c) > before; }, 200000, what);
+    sim.run(kQuietWindow);
+  };
+  for (unsigned c = 0; c < kBuild.clusters; ++c) wait_after(c, 0, "core 0 of every cluster to reach its wait");
+
+  auto qstate = [&](unsigned c) { return sim.apb_read(kApbQState) >> (2 * c) & 3; };
+  auto expect_qstate = [&](unsigned c, uint32_t state, const char *when) {
+    for (unsigned other = 0; other < kBuild.clusters; ++other) {
+      const uint32_t expected = other == c ? state : 0;
+      if (qstate(other) != expected) {
+        throw TestFailure(format("cluster %u %s: QSTATE shows %u for cluster %u, expected %u", c, when, qstate(other),
+                                 other, expected));
+      }
+    }
+  };
+
+  // A running cluster folds the doorbell into its hash with its own boot count
+  auto check_working = [&](unsigned c, const char *when) {
+    const uint32_t value = sim.env.random.range(1, kClusterExit - 1);
+    const uint32_t before = sim.dram.read32(waits + 4 * c);
+    sim.apb_write(apb_doorbell(c), value);
+    wait_after(c, before, "the answer to a doorbell");
+    expected_hashes[c] = expected_hashes[c] * 31 + (value ^ expected_boots[c] << 8 ^ c << 16);
+    const uint32_t seen_boots = sim.dram.read32(boots + 4 * c);
+    const uint32_t seen_hash = sim.dram.read32(hashes + 4 * c);
+    if (seen_boots != expected_boots[c]) {
+      throw TestFailure(format("cluster %u %s: booted %u times, expected %u", c, when, seen_boots, expected_boots[c]));
+    }
+    if (seen_hash != expected_hashes[c]) {
+      throw TestFailure(format("cluster %u %s: hash 0x%08x after doorbell 0x%02x, expected 0x%08x", c, when, seen_hash,
+                               value, expected_hashes[c]));
+    }
+  };
+
+  std::string latencies;
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    check_working(c, "before its requests");
+
+    // POWER_REQ makes the cluster deny, and it must go on running untouched
+    sim.apb_write(kApbPowerReq, 1u << c);
+    sim.wait([&] { return sim.qchannel.active(c); }, 16, "QACTIVE after POWER_REQ");
+    if (qchannel_request(sim, c, 64) != QState::kDenied) {
+      throw TestFailure(format("cluster %u accepted a request with POWER_REQ set", c));
+    }
+    expect_qstate(c, 3, "denied");
+    qchannel_release(sim, c);
+    sim.apb_write(kApbPowerReq, 0);
+    expect_qstate(c, 0, "after the deny");
+    check_working(c, "after the deny");
+
+    // With core 0 asleep in its wait load the cluster stops, stays quiet and boots again on the exit
+    const uint64_t requested = sim.env.cycle;
+    if (qchannel_request(sim, c) != QState::kStopped) {
+      throw TestFailure(format("cluster %u denied a request with its only core asleep", c));
+    }
+    latencies += format(" %u:%llu", c, static_cast<unsigned long long>(sim.env.cycle - requested));
+    expect_qstate(c, 2, "stopped");
+    const uint64_t reads = sim.dram.reads_accepted();
+    const uint64_t writes = sim.dram.writes_accepted();
+    sim.run(kQuietWindow);
+    if (sim.dram.reads_accepted() != reads || sim.dram.writes_accepted() != writes) {
+      throw TestFailure(format("AXI traffic with cluster %u stopped and every other cluster asleep", c));
+    }
+    const uint32_t before = sim.dram.read32(waits + 4 * c);
+    qchannel_release(sim, c);
+    expect_qstate(c, 0, "after the exit");
+    ++expected_boots[c];
+    wait_after(c, before, "core 0 to boot and wait again after the exit");
+    check_working(c, "after its restart");
+  }
+
+  sim.apb_write(apb_doorbell(0), kClusterExit);
+  run.finish_passed(200000);
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    if (sim.dram.read32(boots + 4 * c) != 2) {
+      throw TestFailure(format("cluster %u booted %u times, expected 2", c, sim.dram.read32(boots + 4 * c)));
+    }
+  }
+  return format("cycles=%llu, %u clusters denied with POWER_REQ and kept their state, then stopped and rebooted, "
+                "accept latency per cluster:%s, axi: %s",
+                static_cast<unsigned long long>(sim.env.cycle), kBuild.clusters, latencies.c_str(),
+                sim.dram.settings.describe().c_str());
+}
+
+// Last barrier arrival, DMA completion and QREQn fall lined up cycle by cycle
+
+// What fm_dv_sync_monitor.sv reports for cluster 0 while a run is watched
+struct SyncEvents {
+  const uint64_t *cycle = nullptr;
+  bool armed = false;
+  std::vector<uint64_t> releases;
+  std::vector<uint32_t> release_bits;
+  std::vector<uint64_t> completions;
+  std::vector<uint64_t> requests;
+
+  void clear() {
+    releases.clear();
+    release_bits.clear();
+    completions.clear();
+    requests.clear();
+  }
+};
+
+SyncEvents &sync_events() {
+  static SyncEvents events;
+  return events;
+}
+
+constexpr uint32_t kAlignExit = 0x80;
+constexpr unsigned kAlignBlockWords = 16;
+constexpr uint32_t kAlignRecordBytes = 16;
+constexpr unsigned kAlignRecords = 64;
+constexpr unsigned kAlignLatency = 8;
+constexpr unsigned kAlignTries = 4;
+
+// Offsets from the release of the DMA completion and of the QREQn fall
+struct AlignCase {
+  int completion;
+  bool request;
+  int fall;
+};
+
+struct AlignRun {
+  int64_t release = 0;
+  int64_t completion = 0;
+  int64_t fall = 0;
+  int64_t lag = 0;
+};
+
+std::string test_barrier_dma_align(Sim &sim, const Options &options) {
+  SyncEvents &events = sync_events();
+  events.cycle = &sim.env.cycle;
+
+  // Fixed AXI timing, so that a run repeats to the cycle, and the DMA's
+  // source block on a latency of its own, which moves the completion
+  sim.dram.settings = AxiSettings{};
+  sim.dram.settings.latency_min = kAlignLatency;
+  sim.dram.settings.latency_max = kAlignLatency;
+  sim.budget = 1500000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/barrier_dma_align"), false);
+  const Program &program = run.program;
+  const uint32_t waits = program.symbol("align_waits");
+  const uint32_t records = program.symbol("align_records");
+  const uint32_t block = program.symbol("align_block");
+  run.boot(cluster_harts(0));
+
+  std::vector<uint32_t> pattern(kAlignBlockWords);
+  sim.dram.read(block, pattern.data(), kAlignBlockWords * 4);
+  const uint32_t hash = tile_hash(pattern, 0);
+
+  unsigned runs = 0;
+  unsigned latency = kAlignLatency;
+  auto one_run = [&](unsigned delay, const char *what, int request_at) {
+    if (runs == kAlignRecords) throw TestFailure("the program has no record slot left");
+    sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+    sim.run(100);
+    sim.dram.clear_delay_ranges();
+    sim.dram.add_delay_range(block, kAlignBlockWords * 4, latency, latency);
+
+    events.clear();
+    events.armed = true;
+    sim.apb_write(apb_doorbell(0), delay);
+    const uint64_t rung = sim.env.cycle;
+    AlignRun result;
+    if (request_at >= 0) {
+      sim.run(static_cast<uint64_t>(request_at));
+      if (qchannel_request(sim, 0, 2000) != QState::kDenied) {
+        throw TestFailure(format("%s: a request with the last core awake was accepted", what));
+      }
+      qchannel_release(sim, 0);
+    }
+    sim.wait([&] { return sim.dram.read32(waits) == runs + 2; }, 50000, "the record of the run");
+    events.armed = false;
+
+    // One release of barrier 0, one completion and at most the one fall
+    if (events.releases.size() != 1 || events.release_bits[0] != 1) {
+      throw TestFailure(format("%s: %zu barrier releases in the run, expected barrier 0 once", what,
+                               events.releases.size()));
+    }
+    if (events.completions.size() != 1) {
+      throw TestFailure(format("%s: %zu DMA completions in the run, expected one", what, events.completions.size()));
+    }
+    if (events.requests.size() != (request_at >= 0 ? 1u : 0u)) {
+      throw TestFailure(format("%s: QREQn fell %zu times in the run", what, events.requests.size()));
+    }
+    result.release = static_cast<int64_t>(events.releases[0] - rung);
+    result.completion = static_cast<int64_t>(events.completions[0]) - static_cast<int64_t>(events.releases[0]);
+    if (request_at >= 0) {
+      result.fall = static_cast<int64_t>(events.requests[0]) - static_cast<int64_t>(events.releases[0]);
+      result.lag = static_cast<int64_t>(events.requests[0] - rung) - request_at;
+    }
+
+    // The record: barrier 0 from the wait, a pushed descriptor that completed done, and the copied block
+    const uint32_t slot = records + runs * kAlignRecordBytes;
+    ++runs;
+    const uint32_t woken = sim.dram.read32(slot);
+    const uint32_t id = sim.dram.read32(slot + 4);
+    const uint32_t status = sim.dram.read32(slot + 8);
+    const uint32_t seen = sim.dram.read32(slot + 12);
+    if (woken != kEventBarrier0) throw TestFailure(format("%s: the barrier wait returned 0x%03x", what, woken));
+    if (id > 7) throw TestFailure(format("%s: PUSH returned 0x%08x", what, id));
+    if (status != kDmaDone) throw TestFailure(format("%s: DESC_STATUS %u, expected done", what, status));
+    if (seen != hash) {
+      throw TestFailure(format("%s: the copied block hashes to 0x%08x, expected 0x%08x", what, seen, hash));
+    }
+    sim.wait(
+        [&] {
+          for (unsigned k = 0; k + 1 < kBuild.cores; ++k) {
+            if (sim.dram.read32(program.symbol("align_released") + 4 * k) != runs) return false;
+          }
+          return true;
+        },
+        2000, "every waiting core to count the release");
+    return result;
+  };
+
+  // The first run warms the instruction cache. Then the delay grows until
+  // the completion comes at least two cycles before the release, so that a
+  // longer DRAM latency can move it to either side.
+  unsigned delay = 1;
+  one_run(delay, "warm-up", -1);
+  AlignRun last = one_run(delay, "probe", -1);
+  while (last.completion > -2) {
+    delay += static_cast<unsigned>(last.completion / 4 + 2);
+    if (delay >= kAlignExit) throw TestFailure("no delay puts the arrival after the DMA completion");
+    last = one_run(delay, "probe", -1);
+  }
+
+  // Each case moves the completion by the latency and places the QREQn fall
+  // by the doorbell-to-release cycles of the run before, which repeat
+  const AlignCase cases[] = {{-1, false, 0}, {0, false, 0}, {1, false, 0}, {-1, true, 0}, {1, true, 0},
+                             {0, true, -1},  {0, true, 0},  {0, true, 1}};
+  int64_t request_lag = 0;
+  std::string outcome;
+  for (const AlignCase &wanted : cases) {
+    const std::string name = wanted.request ? format("completion %+d, fall %+d", wanted.completion, wanted.fall)
+                                            : format("completion %+d, no request", wanted.completion);
+    bool lined_up = false;
+    for (unsigned attempt = 0; attempt < kAlignTries && !lined_up; ++attempt) {
+      const int64_t moved = static_cast<int64_t>(latency) + wanted.completion - last.completion;
+      if (moved < 1) throw TestFailure(format("%s: the DRAM latency would drop below one cycle", name.c_str()));
+      latency = static_cast<unsigned>(moved);
+      const int64_t request_at = last.release + wanted.fall - request_lag;
+      if (wanted.request && request_at < 0) {
+        throw TestFailure(format("%s: the request would come before the doorbell", name.c_str()));
+      }
+      last = one_run(delay, name.c_str(), wanted.request ? static_cast<int>(request_at) : -1);
+      if (wanted.request) request_lag = last.lag;
+      lined_up = last.completion == wanted.completion && (!wanted.request || last.fall == wanted.fall);
+    }
+    if (!lined_up) {
+      throw TestFailure(format("%s: not lined up in %u runs, the last had the completion at %+lld and the fall at "
+                               "%+lld cycles from the release",
+                               name.c_str(), kAlignTries, static_cast<long long>(last.completion),
+                               static_cast<long long>(last.fall)));
+    }
+    outcome += format(" [%s%s]", name.c_str(), wanted.request ? ", denied" : "");
+  }
+
+  sim.wait([&] { return sim.dram.read32(waits) == runs + 1; }, 200000, "the last core to wait for its doorbell");
+  sim.apb_write(apb_doorbell(0), kAlignExit);
+  run.finish_passed(200000);
+  return format("%u runs at delay %u, DRAM latency %u for the lined-up completion, each released once with its "
+                "copy done:%s",
+                runs, delay, latency, outcome.c_str());
+}
+
 const RegisterTests registered({
     {"qchannel_stop", false, test_qchannel_stop},
     {"qchannel_deny_event", false, test_qchannel_deny_event},
@@ -793,8 +1081,22 @@ const RegisterTests registered({
     {"power_remote", false, test_power_remote},
     {"qchannel_vector", false, test_qchannel_vector},
     {"qchannel_barrier_dma", false, test_qchannel_barrier_dma},
+    {"qchannel_clusters", false, test_qchannel_clusters},
+    {"barrier_dma_align", false, test_barrier_dma_align},
 });
 
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" void fm_dv_sync(unsigned cluster, unsigned barriers, unsigned char dma_done, unsigned char qreq_fell) {
+  fmh::SyncEvents &events = fmh::sync_events();
+  if (!events.armed || cluster != 0) return;
+  const uint64_t now = *events.cycle;
+  if (barriers) {
+    events.releases.push_back(now);
+    events.release_bits.push_back(barriers);
+  }
+  if (dma_done) events.completions.push_back(now);
+  if (qreq_fell) events.requests.push_back(now);
+}
