@@ -338,6 +338,23 @@ prints one result line, for example
        in one cycle (see below). Every request must be denied, every core
        released in every run, and every copy complete and correct.
      -
+   * - ``barrier_dma_align``
+     - both
+     - The last barrier arrival lined up with a DMA completion, a QREQn
+       fall, or both, to the cycle (see below). Each run must release the
+       barrier once, complete the copy with status done and deny the
+       request.
+     -
+   * - ``qchannel_clusters``
+     - both
+     - Core 0 of every cluster sleeps in a wait load and folds each
+       ``DOORBELL`` value into a hash with its boot count. Cluster by
+       cluster, a request with ``POWER_REQ`` set must be denied with
+       ``QSTATE`` 3 and leave the cluster running with its boot count and
+       hash. A request without it must be accepted with ``QSTATE`` 2 and
+       no AXI traffic, and after QREQn rises the cluster must boot again
+       and answer the next doorbell.
+     -
    * - ``random_N``
      - both
      - A random program per seed N (see below) on every core of cluster 0
@@ -385,6 +402,18 @@ prints one result line, for example
        stride, a read that gets SLVERR and a write that gets DECERR, three
        4 KiB reads aborted right after their push, and a copy after the
        abort. Self-checked, with expected data computed by the harness.
+     -
+   * - ``dma_random``
+     - both
+     - Core 0 of cluster 0 runs a table of descriptors that the harness
+       draws: 20 random 1D, 2D and 3D shapes (rows of 4 to 1280 bytes at
+       random word alignments, signed strides) from DRAM to shared memory,
+       L2 and DRAM, and from shared memory and L2 to DRAM and to each
+       other, then one DRAM-to-DRAM row per burst length from 1 to 16
+       beats. Shared memory and L2 are filled from DRAM first and copied
+       back at the end. Every byte of the DRAM results must match the
+       reference and a byte copy of the same descriptors in the harness,
+       and every descriptor must complete with status done.
      -
    * - ``mesh_vector``
      - both
@@ -749,15 +778,35 @@ DMA bit is already set in the first status read, then fill in every
 single-cycle delay around that point. An arrival offset at which the DMA
 bit is clear in the first read and set in the second brackets the
 completion. Because the offsets on both sides of that bracket are hit too
-and the offsets advance one cycle at a time, one of the runs has the
-arrival in exactly the completion cycle. The test fails if an offset in
-or next to the bracket is missing, or if one offset is seen with two
+and the offsets advance one cycle at a time, the sweep moves the arrival
+across the completion. The test fails if an offset in or next to the
+bracket is missing, or if one offset is seen with two
 outcomes. For each offset in the bracket the run is then repeated 16
 times, with QREQn falling 0 to 15 cycles after the point where the arrival
 was measured relative to the doorbell, which covers the unknown latency
 from the doorbell write to the wake. In the small build on seed 1, for
 example, the bracket spans offsets 34 to 37, and 64 requests are made
 across it.
+
+The offsets are counted by the core with ``mcycle``, not in the event
+unit, and since the core's data request gained a register no run of
+``qchannel_barrier_dma`` has had the release in the completion cycle.
+``barrier_dma_align`` lines the events up from the harness instead. A
+monitor bound into each cluster (``fm_dv_sync_monitor.sv``) reports the
+cycles of barrier releases, DMA completion events and QREQn falls as the
+cluster's cover points see them. The last core pushes a 64-byte copy from
+DRAM, waits a loop count that the doorbell carries and arrives. The AXI
+model answers every burst after 8 cycles, so that each run repeats to the
+cycle, except the reads of the copy's source, whose latency moves the
+completion by one cycle per cycle of latency. After a warm-up run the test raises the loop count until the completion comes at
+least two cycles before the release. It then runs eight cases, the
+completion 1 cycle before, in and 1 cycle after the release cycle without a
+request, the same two neighbours with QREQn falling in the release cycle,
+and the completion in the release cycle with QREQn falling 1 cycle before,
+in and 1 cycle after it. The latency and the cycle of the request come from
+the run before, and a case that is not lined up after four runs fails the
+test. Every request must be denied, since the last core is awake when
+QREQn falls. In both builds on seed 1 the test takes 12 runs.
 
 ``qchannel_vector`` reports the Q-channel answer and its latency for each
 offset. Accepts that take longer than the one at the largest offset
@@ -998,18 +1047,18 @@ single ``return``. Before that their arms read zero although they ran
 thousands of times.
 
 Of the 142 cover-point checks with a goal, 120 were met and 22 missed in
-that run. The misses are listed in ``dv/tests/known_failures.txt``, where
-``make coverage`` counts them as failed without failing the run:
+that run. Three tests were added for the misses and were run on their own
+on seed 1 with coverage in both builds, not yet in a full ``make ci``:
 
-* ``cluster_release_with_dma_done_and_qreq``, the last barrier arrival in
-  the cycle of a DMA completion and a Q-channel request, and its two
-  partial points. ``qchannel_barrier_dma`` hit it once on the small build
-  before the core's data request gained a register, and no run lines the
-  three up since.
-* AXI burst lengths 6, 7, 9, 10 and 13 to 15 on writes and 3, 5 to 7, 9 to
-  11 and 13 to 15 on reads, which no test issues.
-* ``q_accept_2`` and ``q_deny_2``, since no large-build test makes a
-  Q-channel request of cluster 2.
+* ``barrier_dma_align`` hits ``cluster_release_with_dma_done``,
+  ``cluster_release_with_qreq`` and
+  ``cluster_release_with_dma_done_and_qreq``.
+* ``dma_random`` hits every AXI burst length from 1 to 16 beats on reads
+  and writes, which the other tests left at 6, 7, 9, 10 and 13 to 15 on
+  writes and 3, 5 to 7, 9 to 11 and 13 to 15 on reads.
+* ``qchannel_clusters`` hits ``q_accept_C`` and ``q_deny_C`` for every
+  cluster, including cluster 2 of the large build, which no other test
+  stops.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1026,7 +1075,9 @@ reported.
 The cover properties sit in ``dv/harness/fm_dv_cover_nlu.sv`` and
 ``dv/harness/fm_dv_cover_cluster.sv``, which ``fm_dv_cover_bind.sv`` binds
 into every ``fm_nlu`` and ``fm_cluster`` of both top-level builds, and into
-the NLU of the NLU testbench.
+the NLU of the NLU testbench. The cluster's points take their reset from
+the event unit's cluster reset input, which is high while the cluster
+runs.
 
 .. list-table::
    :header-rows: 1
