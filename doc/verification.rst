@@ -406,12 +406,14 @@ prints one result line, for example
    * - ``dma_random``
      - both
      - Core 0 of cluster 0 runs a table of descriptors that the harness
-       draws: 20 random 1D, 2D and 3D shapes (rows of 4 to 1280 bytes at
+       draws: 16 random 1D, 2D and 3D shapes (rows of 4 to 512 bytes at
        random word alignments, signed strides) from DRAM to shared memory,
        L2 and DRAM, and from shared memory and L2 to DRAM and to each
        other, then one DRAM-to-DRAM row per burst length from 1 to 16
        beats. Shared memory and L2 are filled from DRAM first and copied
-       back at the end. Every byte of the DRAM results must match the
+       back at the end. Descriptors that touch no byte another one writes
+       are pushed back to back, up to eight at a time. The table itself
+       is copied to shared memory first, so that the core reads it fast. Every byte of the DRAM results must match the
        reference and a byte copy of the same descriptors in the harness,
        and every descriptor must complete with status done.
      -

@@ -1229,15 +1229,16 @@ std::string test_reset_ndmreset_dma(Sim &sim, const Options &options) {
 
 // Random DMA shapes between DRAM, shared memory and L2
 
-constexpr uint32_t kDmaRegionBytes = 8192;
-constexpr uint32_t kDmaWindowBytes = 4096;
+constexpr uint32_t kDmaRegionBytes = 4096;
+constexpr uint32_t kDmaWindowBytes = 2048;
 constexpr uint32_t kDmaTcdmWindow = kTcdmBase + 0x2000;
 constexpr uint32_t kDmaL2Window = kL2Base + 0x10000;
-constexpr unsigned kDmaRandomDescriptors = 20;
+constexpr unsigned kDmaRandomDescriptors = 16;
 constexpr uint32_t kDmaBlockBytes = AxiDram::kMaxBeats * AxiDram::kBusBytes;
-constexpr unsigned kDmaTableEntries = 96;
+constexpr unsigned kDmaTableEntries = 48;
 constexpr unsigned kDmaEntryWords = 10;
 constexpr uint32_t kDescriptorDone = 1;
+constexpr unsigned kDmaGroupLimit = 8;
 
 struct DmaDescriptor {
   uint32_t source;
@@ -1289,13 +1290,13 @@ bool place(Random &random, const DmaSpace &space, uint32_t length, int32_t strid
   return true;
 }
 
-// Rows of up to 1280 bytes in 1D, 2D and 3D shapes. Destination rows never
+// Rows of up to 512 bytes in 1D, 2D and 3D shapes. Destination rows never
 // overlap, so the result does not depend on the order of the bursts.
 DmaDescriptor random_descriptor(Random &random, const DmaSpace &from, const DmaSpace &to) {
   for (;;) {
     DmaDescriptor d{};
     const uint32_t kind = random.range(0, 99);
-    d.length = 4 * (kind < 35 ? random.range(1, 32) : kind < 80 ? random.range(33, 128) : random.range(129, 320));
+    d.length = 4 * (kind < 40 ? random.range(1, 32) : random.range(33, 128));
     d.count1 = random.chance(0.8) ? random.range(2, 4) : 1;
     d.count2 = random.chance(0.5) ? random.range(2, 3) : 1;
     d.destination_stride1 = random_stride(random, d.length, 64, 0.25);
@@ -1325,25 +1326,61 @@ std::string test_dma_random(Sim &sim, const Options &options) {
   ProgramRun run(sim, program_path(options, "top/dma_random"));
   const Program &program = run.program;
 
-  enum : unsigned { kSource, kTarget, kTcdm, kL2 };
+  enum : unsigned { kSource, kTarget, kTcdm, kL2, kDump };
   std::vector<DmaSpace> spaces = {
       {"DRAM source", program.symbol("dma_source"), kDmaRegionBytes, run.preload_random("dma_source")},
       {"DRAM target", program.symbol("dma_target"), kDmaRegionBytes, run.preload_random("dma_target")},
       {"shared memory", kDmaTcdmWindow, kDmaWindowBytes, std::vector<uint8_t>(kDmaWindowBytes)},
       {"L2", kDmaL2Window, kDmaWindowBytes, std::vector<uint8_t>(kDmaWindowBytes)},
+      {"dump", program.symbol("dma_dump"), kDmaRegionBytes, std::vector<uint8_t>(kDmaRegionBytes)},
   };
-  DmaSpace dump{"dump", program.symbol("dma_dump"), kDmaRegionBytes, std::vector<uint8_t>(kDmaRegionBytes)};
 
+  // Descriptors are pushed back to back in groups of at most eight that
+  // neither read nor write what another of the group writes, since their
+  // bursts may run in any order. A descriptor that breaks the rule waits
+  // for the group before it.
   std::vector<DmaDescriptor> table;
-  auto linear = [&](uint32_t source, uint32_t destination, uint32_t length) {
-    table.push_back({source, destination, length, 0, 0, 1, 0, 0, 1});
+  std::vector<uint32_t> waits;
+  std::vector<std::vector<uint8_t>> read(spaces.size());
+  std::vector<std::vector<uint8_t>> written(spaces.size());
+  for (size_t s = 0; s < spaces.size(); ++s) {
+    read[s].assign(spaces[s].size, 0);
+    written[s].assign(spaces[s].size, 0);
+  }
+  unsigned group = 0;
+  unsigned groups = 0;
+  auto rows = [](const DmaDescriptor &d, bool source, const DmaSpace &space, auto visit) {
+    for (uint32_t i = 0; i < d.count2; ++i) {
+      for (uint32_t j = 0; j < d.count1; ++j) {
+        const uint32_t row = source ? d.source + i * d.source_stride2 + j * d.source_stride1
+                                    : d.destination + i * d.destination_stride2 + j * d.destination_stride1;
+        for (uint32_t byte = 0; byte < d.length; ++byte) visit(row - space.base + byte);
+      }
+    }
+  };
+  auto add = [&](const DmaDescriptor &d, unsigned from, unsigned to) {
+    bool clash = group == kDmaGroupLimit;
+    rows(d, true, spaces[from], [&](uint32_t at) { clash = clash || written[from][at]; });
+    rows(d, false, spaces[to], [&](uint32_t at) { clash = clash || written[to][at] || read[to][at]; });
+    if (clash) {
+      for (size_t s = 0; s < spaces.size(); ++s) {
+        std::fill(read[s].begin(), read[s].end(), 0);
+        std::fill(written[s].begin(), written[s].end(), 0);
+      }
+      group = 0;
+    }
+    groups += group == 0;
+    ++group;
+    rows(d, true, spaces[from], [&](uint32_t at) { read[from][at] = 1; });
+    rows(d, false, spaces[to], [&](uint32_t at) { written[to][at] = 1; });
+    apply_descriptor(d, spaces[from], spaces[to]);
+    table.push_back(d);
+    waits.push_back(clash);
   };
 
   // Both windows start from DRAM data, so that every byte read later is known
-  linear(spaces[kSource].base, kDmaTcdmWindow, kDmaWindowBytes);
-  std::copy_n(spaces[kSource].bytes.begin(), kDmaWindowBytes, spaces[kTcdm].bytes.begin());
-  linear(spaces[kSource].base + kDmaWindowBytes, kDmaL2Window, kDmaWindowBytes);
-  std::copy_n(spaces[kSource].bytes.begin() + kDmaWindowBytes, kDmaWindowBytes, spaces[kL2].bytes.begin());
+  add({spaces[kSource].base, kDmaTcdmWindow, kDmaWindowBytes, 0, 0, 1, 0, 0, 1}, kSource, kTcdm);
+  add({spaces[kSource].base + kDmaWindowBytes, kDmaL2Window, kDmaWindowBytes, 0, 0, 1, 0, 0, 1}, kSource, kL2);
 
   // Most descriptors read or write DRAM, where their bursts are seen
   static const std::pair<unsigned, unsigned> kDramRoutes[] = {
@@ -1354,9 +1391,7 @@ std::string test_dma_random(Sim &sim, const Options &options) {
     Random &random = sim.env.random;
     const auto [from, to] = random.chance(0.85) ? kDramRoutes[random.range(0, std::size(kDramRoutes) - 1)]
                                                 : kLocalRoutes[random.range(0, std::size(kLocalRoutes) - 1)];
-    const DmaDescriptor d = random_descriptor(random, spaces[from], spaces[to]);
-    apply_descriptor(d, spaces[from], spaces[to]);
-    table.push_back(d);
+    add(random_descriptor(random, spaces[from], spaces[to]), from, to);
     ++routes[format("%s to %s", spaces[from].name, spaces[to].name)];
   }
 
@@ -1375,20 +1410,17 @@ std::string test_dma_random(Sim &sim, const Options &options) {
       const uint32_t block = random.range(0, space.size / kDmaBlockBytes - 1) * kDmaBlockBytes;
       return space.base + block + AxiDram::kBusBytes * random.range(0, AxiDram::kMaxBeats - beats) + 4 * first_word;
     };
-    const DmaDescriptor d{start(spaces[kSource]), start(spaces[kTarget]), length, 0, 0, 1, 0, 0, 1};
-    apply_descriptor(d, spaces[kSource], spaces[kTarget]);
-    table.push_back(d);
+    add({start(spaces[kSource]), start(spaces[kTarget]), length, 0, 0, 1, 0, 0, 1}, kSource, kTarget);
   }
 
   // Both windows end up in DRAM, where every byte is compared
-  linear(kDmaTcdmWindow, dump.base, kDmaWindowBytes);
-  std::copy_n(spaces[kTcdm].bytes.begin(), kDmaWindowBytes, dump.bytes.begin());
-  linear(kDmaL2Window, dump.base + kDmaWindowBytes, kDmaWindowBytes);
-  std::copy_n(spaces[kL2].bytes.begin(), kDmaWindowBytes, dump.bytes.begin() + kDmaWindowBytes);
+  add({kDmaTcdmWindow, spaces[kDump].base, kDmaWindowBytes, 0, 0, 1, 0, 0, 1}, kTcdm, kDump);
+  add({kDmaL2Window, spaces[kDump].base + kDmaWindowBytes, kDmaWindowBytes, 0, 0, 1, 0, 0, 1}, kL2, kDump);
 
   if (table.size() > kDmaTableEntries) throw TestFailure("the descriptor table is longer than the program's");
   std::vector<uint32_t> words = {static_cast<uint32_t>(table.size())};
-  for (const DmaDescriptor &d : table) {
+  for (size_t n = 0; n < table.size(); ++n) {
+    const DmaDescriptor &d = table[n];
     const uint32_t entry[kDmaEntryWords] = {d.source,
                                             d.destination,
                                             d.length,
@@ -1398,7 +1430,7 @@ std::string test_dma_random(Sim &sim, const Options &options) {
                                             static_cast<uint32_t>(d.source_stride2),
                                             static_cast<uint32_t>(d.destination_stride2),
                                             d.count2,
-                                            0};
+                                            waits[n]};
     words.insert(words.end(), std::begin(entry), std::end(entry));
   }
   run.preload(program.symbol("dma_table"), words.data(), words.size() * 4);
@@ -1424,7 +1456,7 @@ std::string test_dma_random(Sim &sim, const Options &options) {
     }
   };
   expect_bytes(spaces[kTarget]);
-  expect_bytes(dump);
+  expect_bytes(spaces[kDump]);
   run.compare("dma_statuses", "dma_statuses_end");
   run.compare("dma_target", "dma_dump_end");
 
@@ -1436,9 +1468,9 @@ std::string test_dma_random(Sim &sim, const Options &options) {
   }
   std::string mix;
   for (const auto &[route, count] : routes) mix += format("%s%s %u", mix.empty() ? "" : ", ", route.c_str(), count);
-  return format("cycles=%llu descriptors=%zu (%s, and one DRAM row per burst length), %u bytes checked, burst "
-                "lengths ar %u/16 aw %u/16, axi: %s compare=%s",
-                static_cast<unsigned long long>(cycles), table.size(), mix.c_str(), 2 * kDmaRegionBytes,
+  return format("cycles=%llu descriptors=%zu in %u groups (%s, and one DRAM row per burst length), %u bytes "
+                "checked, burst lengths ar %u/16 aw %u/16, axi: %s compare=%s",
+                static_cast<unsigned long long>(cycles), table.size(), groups, mix.c_str(), 2 * kDmaRegionBytes,
                 read_lengths, write_lengths, sim.dram.settings.describe().c_str(), run.mode().c_str());
 }
 

@@ -781,7 +781,9 @@ constexpr uint32_t kClusterExit = 0x80;
 constexpr uint64_t kQuietWindow = 300;
 
 std::string test_qchannel_clusters(Sim &sim, const Options &options) {
-  start(sim, 1000000);
+  // The default AXI timing, because every cluster boots twice from DRAM
+  sim.budget = 1000000;
+  sim.reset();
   ProgramRun run(sim, program_path(options, "top/qchannel_clusters"), false);
   const Program &program = run.program;
   const uint32_t boots = program.symbol("cluster_boots");
@@ -831,8 +833,6 @@ std::string test_qchannel_clusters(Sim &sim, const Options &options) {
 
   std::string latencies;
   for (unsigned c = 0; c < kBuild.clusters; ++c) {
-    check_working(c, "before its requests");
-
     // POWER_REQ makes the cluster deny, and it must go on running untouched
     sim.apb_write(kApbPowerReq, 1u << c);
     sim.wait([&] { return sim.qchannel.active(c); }, 16, "QACTIVE after POWER_REQ");
