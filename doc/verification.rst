@@ -1235,17 +1235,24 @@ Continuous integration
 
 ``make ci`` is the test command of the README and of ``.ci/run``. Its six
 stages (elab, lint, test, coverage, formal and mutants) run in one make with
-``-k`` on ``JOBS`` job slots. The tests start first, because the top-level
-harnesses and their tests are the longest chain. Coverage follows them,
-because it reads the data their runs wrote. The proofs fill the job slots
-while the long compiles run. The mutants come last, so that the copies they
-compile find the unit models in the compiler cache. For every stage the run
-prints how long after the start it finished, and then the total. Every target prints a
-closing line ``NAME: N passed, M failed``. The run ends with the sum of
-these lines, for example ``ci: 212 passed, 3 failed``, and a target that
-ends without its line counts as one failure. The exit status is non-zero
-when any stage failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
+``-k`` on ``JOBS`` job slots. The large build's top-level harness is the
+first goal, because it and its tests are the longest chain of the run. The
+other tests follow, and coverage comes after them, because it reads the
+data their runs wrote. The proofs fill the job slots while the long
+compiles run. The mutants come last, so that the copies they compile find
+the unit models in the compiler cache. Every target prints a closing line
+``NAME: N passed, M failed``. The run ends with the sum of these lines,
+for example ``ci: 212 passed, 3 failed``, and a target that ends without
+its line counts as one failure. The exit status is non-zero when any stage
+failed. Failures listed in ``dv/tests/known_failures.txt`` are counted in
 the sum but do not fail the run.
+
+For every stage the run prints how long after the start it finished and
+how much CPU time (user and system) its recipes took, and then the totals.
+Inside ``make ci`` every recipe runs under ``mk/ci_shell.sh``, which adds
+the CPU time of the processes the recipe waited for to the stage whose
+``ci-`` target asked for it first. A model that two stages need is counted
+for the first one, and the mutant copies count for the mutants.
 
 Every module of both builds goes through Yosys's checks, but only the small
 build is also flattened and checked as a whole. Flattening the large build
@@ -1283,6 +1290,12 @@ to compile each file once and to keep both cores busy:
   does not change in the cache. A mutant counts as killed only when its
   test ran and reported more failures than the known issues it lists. A
   build error or a time-out is reported as such and fails the run.
+* A mutant first runs its unit test on one seed of one configuration and
+  runs the whole test only when it survives that pass (see Mutants).
+* Tests of logic that each cluster, core or hart has once, which the small
+  build exercises exactly as the large one does, run on the small build
+  only. ``make test-top-release`` adds their large-build runs (see Run
+  time).
 * Every formal proof is a make job of its own.
 * ``test-vector`` takes known issues from the same list. A check of the
   vector testbench that names itself in its failure line, as in
