@@ -95,21 +95,25 @@ test: $(foreach target,$(TEST_FIRST),$(filter $(target),$(TEST_TARGETS))) $(filt
 clean:
 	rm -rf $(BUILD)
 
-# The README's test command, run by continuous integration. All stages run
-# in one make on $(JOBS) job slots, with -k so that every test runs to its
-# result. The tests start first, because the top-level harnesses and their
-# tests are the longest chain. Coverage merges the data their runs wrote.
-# The mutants come last, so that their copies find the unit models in the
-# compiler cache. Every target prints a closing line "NAME: N passed, M
-# failed", and a missing line counts as one failure.
+# The README's test command, run by continuous integration. The stages run
+# in two makes on $(JOBS) job slots each, with -k so that every test runs to
+# its result. The first builds the large build's top-level harness, the
+# longest chain of the run, while elab, lint and the proofs fill the other
+# slots. Started together with the unit models instead, its compile lost the
+# job slots to theirs and its tests ran last, alone. The second make runs the
+# other tests, then coverage, which merges the data their runs wrote, and the
+# mutants, whose copies find the unit models in the compiler cache. Every
+# target prints a closing line "NAME: N passed, M failed", and a missing line
+# counts as one failure.
 #
 # Each stage prints how long after the start it finished and the CPU time of
-# its recipes. Every recipe of the inner make runs under mk/ci_shell.sh, which
+# its recipes. Every recipe of the two makes runs under mk/ci_shell.sh, which
 # logs its CPU time under the stage whose target asked for it first, and a
 # recipe shared by two stages counts for that one.
 CI_LOG := $(BUILD)/ci
 CI_STAGES := elab lint test coverage formal mutants
-CI_ORDER := test coverage elab lint formal mutants
+CI_EARLY := elab lint formal
+CI_LATE := test coverage mutants
 ci_results_lint := $(addprefix lint-,$(BUILDS))
 ci_results_elab := $(addprefix elab-,$(BUILDS))
 ci_results_test := $(patsubst test-%,%,$(TEST_TARGETS))
@@ -122,18 +126,18 @@ SHELL := $(CURDIR)/mk/ci_shell.sh
 endif
 $(foreach stage,$(CI_STAGES),$(eval ci-$(stage): export FM_CI_STAGE := $(stage)))
 
-# The large harness and its tests are the longest chain of the run, so its
-# build is the first goal and takes the first job slot
 CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut
 $(CI_FIRST): export FM_CI_STAGE := test
+ci_make = FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 
 ci:
 	@rm -rf $(CI_LOG); mkdir -p $(CI_LOG); date +%s > $(CI_LOG)/begin; touch $(CI_LOG)/cpu; \
-	FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target \
-	  $(CI_FIRST) $(addprefix ci-,$(CI_ORDER)) 2>&1 | tee $(CI_LOG)/ci.log; \
-	status=$${PIPESTATUS[0]}; passed=0; failed=0; \
+	$(ci_make) $(CI_FIRST) $(addprefix ci-,$(CI_EARLY)) 2>&1 | tee $(CI_LOG)/ci.log; \
+	status=$${PIPESTATUS[0]}; \
+	$(ci_make) $(addprefix ci-,$(CI_LATE)) 2>&1 | tee -a $(CI_LOG)/ci.log; \
+	if [ $${PIPESTATUS[0]} -ne 0 ]; then status=1; fi; passed=0; failed=0; \
 	for name in $(foreach stage,$(CI_STAGES),$(ci_results_$(stage))); do \
 	  line=$$(grep -E "^$$name: [0-9]+ passed, [0-9]+ failed$$" $(CI_LOG)/ci.log | tail -n 1); \
 	  if [ -z "$$line" ]; then echo "ci: $$name ended without its closing line"; status=1; \

@@ -1,6 +1,9 @@
 # One-line RTL faults of the units whose own tests pass, from the committed table
-MUTANT_UNITS ?= cluster apb core router memtile tcdm nlu dma ebp icache power vector debug counters \
+# The cluster and host-register rows are killed only by top-level tests, so
+# make ci leaves them to make mutants-release, which runs them before a release
+MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache power vector debug counters \
 	vlsu ni link l2 axi common
+MUTANT_RELEASE_UNITS := cluster apb
 ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list --tests $(MUTANT_UNITS)))
 endif
@@ -24,3 +27,8 @@ mutant_test = $(if $(findstring :,$(1)),$(BUILD)/harness/top-$(lastword $(subst 
 	$(subst :, ,$(1)))))/$(lastword $(subst :, ,$(1))).result,$(1))
 $(foreach row,$(MUTANT_ROWS),$(eval $(BUILD)/mutants/$(firstword $(subst =, ,$(row))).verdict: | \
 	$(call mutant_test,$(lastword $(subst =, ,$(row))))))
+
+.PHONY: mutants-release
+
+mutants-release:
+	$(MAKE) --no-print-directory mutants MUTANT_UNITS="$(MUTANT_RELEASE_UNITS)"

@@ -46,17 +46,18 @@ TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_sm
 # build exercises exactly as the large one does: power and Q-channel control
 # of one cluster, run control, abstract commands and counters of one hart,
 # the block reset and the serial store path. make test runs them on the small
-# build only, and make test-top-release adds their large-build runs and the
-# random seeds that make test leaves out (seeds 2 to 4 of random_ and seed 2 of
-# random_errors_ on the large build). Every other test runs on both builds.
+# build only, and make test-top-release adds their large-build runs. The
+# random programs exercise one hart at a time, so make test runs them on the
+# small build, and make test-top-release on the large one too. Every other
+# test runs on both builds.
 TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	qchannel_fetch_enable qchannel_vector power_barrier power_barrier_activity wfi_doorbell wfi_interrupt \
 	wfi_bus_error power_store_error debug_run_control debug_registers debug_step debug_sba debug_barrier_halt \
 	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
 	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
 	qchannel_barrier_dma
-TOP_RELEASE_RANDOM_SEEDS_large := 2 3 4
-TOP_RELEASE_ERROR_SEEDS_large := 2
+TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
+TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
 TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
 TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large)) \
