@@ -98,11 +98,9 @@ clean:
 # The README's test command, run by continuous integration. The stages run
 # in two makes on $(JOBS) job slots each, with -k so that every test runs to
 # its result. The first builds the large build's top-level harness, the
-# longest chain of the run, and the test programs, while elab, lint and the
-# proofs fill the other slots. Started together with the unit models instead,
-# the harness's compile lost the job slots to theirs, and the programs, which
-# a recursive make builds, held back every test that runs them, so the
-# top-level tests ran last, after the mutants. The second make runs the
+# longest chain of the run, while elab, lint and the proofs fill the other
+# slots. Started together with the unit models instead, its compile lost the
+# job slots to theirs. The second make runs the
 # other tests, then coverage, which merges the data their runs wrote, and the
 # mutants, whose copies find the unit models in the compiler cache. Every
 # target prints a closing line "NAME: N passed, M failed", and a missing line
@@ -128,7 +126,7 @@ SHELL := $(CURDIR)/mk/ci_shell.sh
 endif
 $(foreach stage,$(CI_STAGES),$(eval ci-$(stage): export FM_CI_STAGE := $(stage)))
 
-CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut $(REFMODEL_BUILD)/sw.status
+CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut
 $(CI_FIRST): export FM_CI_STAGE := test
 ci_make = FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target
 

@@ -165,7 +165,10 @@ result line says which kind of comparison was made.
 Tests
 -----
 
-Each test is one run of the harness, selected with ``+test=NAME``. It
+Each test is one run of the harness, selected with ``+test=NAME``. The
+Builds column says where ``make test-top-release`` runs a test. ``make
+test`` runs the tests of ``TOP_TESTS_SAME_PER_CLUSTER`` in ``mk/top.mk``
+and the random programs on the small build only (see Run time). A test
 prints one result line, for example
 ``top large softmax_random seed=1: PASS cycles=253 cold=280 together=253,253,255,253 (cold=253,253,255,253, starts within 27 cycles) worst=2.16e-05 compare=lockstep (1533 commits) timed=42``.
 
@@ -970,7 +973,7 @@ Coverage results
 
 The figures below are those of ``make coverage`` in one run of ``make ci``
 from a clean clone, over every unit test target of ``make test`` and the
-top-level tests of both builds on seed 1 (294 data files).
+top-level tests of ``make test`` on seed 1 (265 data files).
 
 .. list-table::
    :header-rows: 1
@@ -981,8 +984,8 @@ top-level tests of both builds on seed 1 (294 data files).
      - Branch points
      - Excluded
    * - Core
-     - 390 of 396 (98.5%)
-     - 469 of 482 (97.3%)
+     - 389 of 397 (98.0%)
+     - 469 of 484 (96.9%)
      - 28
    * - Vector sequencer
      - 175 of 176 (99.4%)
@@ -997,9 +1000,9 @@ top-level tests of both builds on seed 1 (294 data files).
      - 94 of 94 (100%)
      - 6
    * - Vector load-store unit
-     - 104 of 104 (100%)
-     - 217 of 218 (99.5%)
-     - 46
+     - 108 of 108 (100%)
+     - 256 of 258 (99.2%)
+     - 49
    * - Shared memory
      - 53 of 53 (100%)
      - 52 of 52 (100%)
@@ -1041,9 +1044,9 @@ top-level tests of both builds on seed 1 (294 data files).
      - 26 of 26 (100%)
      - 5
    * - Total
-     - 1313 of 1328 (98.9%)
-     - 1951 of 1990 (98.0%)
-     - 252
+     - 1316 of 1333 (98.7%)
+     - 1990 of 2032 (97.9%)
+     - 255
 
 Verilator places the counter of a statement that follows a ``return`` in a
 function where it never runs, so ``amo_apply`` of ``fm_tcdm_bank.sv`` and
@@ -1051,9 +1054,8 @@ function where it never runs, so ``amo_apply`` of ``fm_tcdm_bank.sv`` and
 single ``return``. Before that their arms read zero although they ran
 thousands of times.
 
-Of the 142 cover-point checks with a goal, 120 were met and 22 missed in
-that run. Three tests were added for the misses and were run on their own
-on seed 1 with coverage in both builds, not yet in a full ``make ci``:
+All 142 cover-point checks with a goal were met in that run. Three tests
+were added for the checks that earlier runs missed:
 
 * ``barrier_dma_align`` hits ``cluster_release_with_dma_done``,
   ``cluster_release_with_qreq`` and
@@ -1234,13 +1236,13 @@ Continuous integration
 ----------------------
 
 ``make ci`` is the test command of the README and of ``.ci/run``. Its six
-stages (elab, lint, test, coverage, formal and mutants) run in one make with
-``-k`` on ``JOBS`` job slots. The large build's top-level harness is the
-first goal, because it and its tests are the longest chain of the run. The
-other tests follow, and coverage comes after them, because it reads the
-data their runs wrote. The proofs fill the job slots while the long
-compiles run. The mutants come last, so that the copies they compile find
-the unit models in the compiler cache. Every target prints a closing line
+stages (elab, lint, test, coverage, formal and mutants) run in two makes,
+each with ``-k`` on ``JOBS`` job slots. The first builds the large build's
+top-level harness, the longest chain of the run, while elab, lint and the
+proofs fill the other slot. The second runs the
+tests, then coverage, which reads the data their runs wrote, and the
+mutants last, so that the copies they compile find the unit models in the
+compiler cache. Every target prints a closing line
 ``NAME: N passed, M failed``. The run ends with the sum of these lines,
 for example ``ci: 212 passed, 3 failed``, and a target that ends without
 its line counts as one failure. The exit status is non-zero when any stage
@@ -1249,7 +1251,7 @@ the sum but do not fail the run.
 
 For every stage the run prints how long after the start it finished and
 how much CPU time (user and system) its recipes took, and then the totals.
-Inside ``make ci`` every recipe runs under ``mk/ci_shell.sh``, which adds
+Inside the two makes every recipe runs under ``mk/ci_shell.sh``, which adds
 the CPU time of the processes the recipe waited for to the stage whose
 ``ci-`` target asked for it first. A model that two stages need is counted
 for the first one, and the mutant copies count for the mutants.
@@ -1296,7 +1298,8 @@ to compile each file once and to keep both cores busy:
   build exercises exactly as the large one does, run on the small build
   only. ``make test-top-release`` adds their large-build runs (see Run
   time).
-* Every formal proof is a make job of its own.
+* Every formal proof is a make job of its own, and the proofs run while
+  the large harness is compiled.
 * ``test-vector`` takes known issues from the same list. A check of the
   vector testbench that names itself in its failure line, as in
   ``(check dot_memory_rate)``, is known when the list has a line
@@ -1305,115 +1308,124 @@ to compile each file once and to keep both cores busy:
 Run time
 ~~~~~~~~
 
-Run times are given in CPU seconds (user and system), because the machine
-that measured them was shared with other work at a load of 25 to 30 on 8
-cores, which stretched wall times to two or three times the CPU time. Each
-recipe ran under a make ``SHELL`` wrapper that logged the CPU time of its
-children, so every model build, test, proof and mutant has a figure of its
-own. Model builds started from an empty compiler cache, as in
-``.ci/run`` on a clean checkout, unless the table says otherwise. On two
-free cores (``taskset -c 0,1 make ci JOBS=2``) the wall
-time is about half the CPU time, because both job slots stay busy until
-the end, where the mutants and the top-level tests are many short jobs.
+The figures below come from ``taskset -c 0,1 make ci JOBS=2`` on a clean
+clone with an empty ``HOME`` and compiler cache, on a machine whose other
+cores were busy with unrelated work. CPU times are user plus system.
 
-.. list-table:: CPU time of ``make ci`` by stage
+.. list-table:: ``make ci`` on two cores, by stage
    :header-rows: 1
-   :widths: 40 14 46
+   :widths: 16 21 21 21 21
+
+   * - Stage
+     - Before, finished after
+     - Before, CPU
+     - Now, finished after
+     - Now, CPU
+   * - elab
+     - 13 min 41 s
+     - 2.7 min
+     - 3 min 43 s
+     - 3.0 min
+   * - lint
+     - 13 min 45 s
+     - 2.2 min
+     - 3 min 43 s
+     - 2.2 min
+   * - test
+     - 54 min 41 s
+     - 69.5 min
+     - 46 min 27 s
+     - 55.0 min
+   * - coverage
+     - 54 min 49 s
+     - 0.1 min
+     - 46 min 27 s
+     - 0.1 min
+   * - formal
+     - 32 min 56 s
+     - 2.0 min
+     - 4 min 00 s
+     - 2.3 min
+   * - mutants
+     - 36 min 59 s
+     - 28.0 min
+     - 46 min 49 s
+     - 27.8 min
+   * - total
+     - 54 min 49 s
+     - 104.6 min
+     - 46 min 49 s
+     - 90.3 min
+
+The earlier run measured each recipe under a make ``SHELL`` wrapper, which
+also showed where the time of the test stage goes:
+
+.. list-table:: CPU time of the test stage before the changes
+   :header-rows: 1
+   :widths: 60 20
 
    * - Part
      - CPU
-     - Source
-   * - elab (``elab-small``, ``elab-large``)
-     - 311 s
-     - measured (152 s and 159 s)
-   * - lint (both builds)
-     - 159 s
-     - earlier measurement (``lint-large`` 135 s, ``lint-small`` 24 s)
-   * - formal (9 proofs)
-     - 357 s
-     - measured, ``make -j2 formal``
-   * - test, unit bench builds other than the vector unit
-     - 1,407 s
-     - measured, from 14 s (``test-csr``) to 161 s (each of the two debug
-       benches)
-   * - test, vector unit bench builds
-     - 1,376 s
-     - measured (small 517 s, large 859 s)
-   * - test, top-level harness builds
-     - 2,834 s
-     - measured (small about 580 s, large 2,254 s, of which 280 s is
-       the Verilator run)
-   * - test, top-level tests
-     - about 690 s
-     - measured on the small build (190 s for 65 tests), estimated on the
-       large one (about 500 s for 70, since its first 23 tests took 79 s,
-       2.6 times their small-build figures)
-   * - test, reference model, programs and the unit test runs
-     - about 600 s
-     - estimated, the runs of the unit benches, ``test-refmodel`` and
-       ``test-nlu-accuracy`` were not measured in this run
-   * - mutants (58 rows)
-     - about 3,300 s
-     - estimated from the 16 new rows (20 to 87 s for the memory-tile
-       rows and 58 s for a top-level row, with a filled cache) and the
-       earlier figure of about 45 s for a core mutant
-   * - total
-     - about 11,000 s
-     - about 92 min on two free cores at these rates
+   * - Large build's top-level harness (Verilator 160 s, compile 740 s)
+     - 15.0 min
+   * - Small build's top-level harness (Verilator 30 s, compile 286 s)
+     - 5.3 min
+   * - Top-level tests on the large build (76 tests)
+     - 26.5 min
+   * - Top-level tests on the small build (69 tests)
+     - 4.3 min
+   * - Unit testbench builds (18 models)
+     - 15.6 min
+   * - Unit test runs, reference model, programs and the rest
+     - 2.8 min
 
-CPU time itself grows on a loaded machine, where processes share caches
-and cores. The small harness took 370 s in an earlier and quieter
-measurement against about 580 s here. At that ratio the total is about
-7,000 s, or about 58 minutes on two free cores. Either way the run misses
-the aim of 30 minutes and is close to or above the limit of 60 minutes.
+The large harness costs about three times the small one because much of
+Verilator's evaluation code is written per instance (a lane's functions
+name the signals of their own vector unit), so its 64 vector lanes and 16
+cores give 313 MB of C++, against 73 MB for the small build. Keeping the
+core, the router and the lane out of line (``no_inline``) only brought it
+to 286 MB, and building it without coverage saved no compile time (13.3
+CPU minutes), so both were left as they were. Hierarchical Verilation of the
+vector unit would share one model among the instances, but the harness's
+bound monitors reach inside it, and it has not been tried.
 
-The largest single item is the vector unit testbench. Verilator inlines
-its test sequences into one coroutine of 107,000 lines
-(``Vtb_vector_tb_vector__1.cpp``, 7.8 MB), which takes 396 s (small) and
-692 s (large) to compile at ``-O1``. Compiled at ``-O0`` the large one
-took 71 s, and a seed of the small build then ran in 2.4 s instead of
-1.3 s. The two compiles are also the longest single jobs of the run. The
-next largest are the large build's Verilator run (280 s in one job) and
-the compiles of the two harnesses.
+The changes made, in order of effect:
 
-Every model compiles at ``-O1`` instead of Verilator's default ``-Os``.
-At ``-O1`` the DMA testbench compiled in 96 s instead of 200 s and ran as
-fast, while ``-O0`` made each seed of ``test-csr`` take 8.5 s instead of
-1.3 s, so ``-O0`` suits only code that runs little, such as the vector
-testbench's sequences.
+* Tests of logic that each cluster, core or hart has once run on the small
+  build only: power and Q-channel control of one cluster, run control,
+  abstract commands and counters of one hart, the block reset, the serial
+  store path and ``qchannel_barrier_dma``. The random programs, which
+  exercise one hart at a time, run on the small build only too. These 35
+  large-build runs took about 15 CPU minutes, and ``make
+  test-top-release`` still runs them.
+* The large harness is built in a first make, beside elab, lint and the
+  proofs, and everything else follows in a second. In one make with every
+  stage the harness's compile lost the job slots to the recursive compiles
+  of the unit models and started 27 minutes into the run. Building the
+  test programs in the first make too was tried and measured slower
+  (about 51 minutes), so it was dropped.
 
-The following changes were made for the run time. No check was dropped.
+The top-level tests still run after the mutants in the second make. GNU
+make 4.4 does not go back to an earlier goal whose prerequisite has just
+finished while a later goal still has jobs to start, so once ``ci-test``
+waits on one job, the mutants of ``ci-mutants`` take the slots. A small
+makefile with the same shape shows it. Making the mutants wait for the
+whole test stage in ``make ci`` would leave them as the last jobs, where
+their many short runs fill both slots, but that change has not been
+measured, so it is not in the tree.
+* The four mutants that only top-level tests kill (``M58`` to ``M61``, the
+  cluster peripherals and the host registers) moved to ``make
+  mutants-release``, about 2 CPU minutes.
+* A mutant runs first on one seed of one configuration. This cut the test
+  runs of the mutants, but a mutant's cost is mostly the recompile of the
+  module it changes (about half of a unit model's files change, because
+  the generated names inside the changed module's class move), so the
+  stage did not shrink much.
 
-* The formal proofs run as make jobs of their own and fill the job slots
-  while the long compiles run.
-* A mutant starts only after its test has run on the unchanged RTL, so its
-  copy finds the unit model in the compiler cache. Before, a mutant could
-  start while its unit's model was still compiling and compile it once
-  more. Two of the load-store mutants did so in the measurement run and
-  spent 1,261 s and 1,063 s instead of a few tens of seconds.
-* The rows of the cluster and host-register units run one top-level test
-  of the small build, which took 58 s of CPU for ``M61`` with a filled
-  cache, instead of both harnesses and every top-level test.
-* The mutant copies receive the programs, the reference model and the
-  random programs, which do not depend on the RTL.
-
-Three cuts lie outside the CI and mutant files and were left to the
-owners of those files:
-
-* Compiling the vector testbench's sequence file at ``-O0`` would save
-  about 950 s. The file cannot use the models' precompiled header at
-  another optimisation level, so its rule needs its own flags.
-* Six tests make up 58% of the small build's 190 s of top-level tests:
-  ``vector_ops``, ``random_errors_1``, ``random_1``, ``vector_memory``,
-  ``random_2`` and ``qchannel_barrier_dma``. Of the tests that mostly
-  wait, ``serial_store`` spends most of its 86,000 cycles on write
-  responses that the DRAM model delays by 200 to 250 cycles on purpose,
-  and ``qchannel_barrier_dma`` repeats its run 83 times. The large build
-  runs them two to six times slower.
-* A mutant's test builds every configuration its target covers, two for
-  the vector unit, the shared memory and the debug module. Running a
-  mutant on one configuration would halve those rows, but it would no
-  longer run the whole test the row names.
+With these changes ``make ci`` meets the bound of 60 minutes on two cores
+and misses the aim of 30. Most of what is left is the two top-level
+harnesses and their tests, the unit models and the mutants' recompiles,
+and none of them can be cut further without dropping checks.
 
 Debug and counter tests
 -----------------------
@@ -1957,7 +1969,9 @@ and lints the copy with Verilator. It then copies the programs and the
 reference model, which do not depend on the RTL, and runs the row's test
 in the copy with a recursive make. A test written
 ``test-top-small:traffic`` runs the one top-level test ``traffic`` of
-that build.
+that build. The rows of the ``cluster`` and ``apb`` units are killed only
+by such top-level tests, so ``make ci`` leaves them out of
+``MUTANT_UNITS`` and ``make mutants-release`` runs them before a release.
 
 A unit test first runs on one seed of one configuration (the small one
 where the bench has two), for example ``make test-vector

@@ -77,10 +77,26 @@ flattened), `make lint` (Verilator `-Wall` and slang on both builds),
 initial state, the top-level tests compared with the reference model commit
 by commit), `make coverage` (line, branch and cover-point coverage merged
 from the runs of `make test`), `make formal` (the SymbiYosys proofs in
-`dv/formal`) and `make mutants` (the mutant table in `dv/mutants/`) in one
-make on `JOBS` job slots. It prints when each stage finished and ends with
-`ci: N passed, M failed`. `.ci/run` installs the packages it needs first,
-ccache among them. Other targets: `make model` (Murphi models, needs the
+`dv/formal`) and `make mutants` (the mutant table in `dv/mutants/`) on
+`JOBS` job slots, with the large harness, elab, lint and the proofs in a
+first make. It prints when each stage finished and the CPU
+time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
+installs the packages it needs first, ccache among them.
+
+To keep `make ci` within an hour on two cores, 35 large-build runs of
+top-level tests are left to `make test-top-release`, which runs every
+top-level test on both builds and should pass before a release. They are
+the tests of logic that each cluster, core or hart has once (power and
+Q-channel control of one cluster, run control, abstract commands and
+counters of one hart, the block reset, the serial store path and
+`qchannel_barrier_dma`), which `make ci` still runs on the small build,
+and the random programs, which exercise one hart at a time and run on the
+small build in `make ci`. The last run of `make test-top-release` passed all 147
+tests on seed 1, built without coverage. The four mutants that only
+top-level tests kill (the cluster peripherals and the host registers) are
+left to `make mutants-release`, whose last run killed all four.
+
+Other targets: `make model` (Murphi models, needs the
 `rumur` package), `make gating-bits` (regenerates the flop-bit table of the
 clock gates after a change to cluster RTL, about 6 CPU-minutes), and the
 OpenROAD flow in `$FLOW_HOME`: `make synth` (synthesis and timing before
@@ -113,7 +129,7 @@ those of the specification.
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 41 cycles (53 and 91 one instruction at a time) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.1% of 217,417 flop bits (small build: 92.7% of 83,137) | `make test-top` (`gating_barrier`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.1% of 217,421 flop bits (small build: 92.7% of 83,139) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
@@ -121,22 +137,22 @@ those of the specification.
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
-| `make ci` | 30 minutes on two cores, 60 at most | 51 to 52 minutes on eight job slots from a clean clone with an empty compiler cache, using 237 and 280 CPU-minutes in two runs (the second beside a synthesis run), so about two hours on two cores, missed (the two-core run itself was not made) | `make ci` |
+| `make ci` | 30 minutes on two cores, 60 at most | 46 min 49 s from a clean clone with an empty compiler cache, 90 CPU-minutes (before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 30,511 cells, worst +1089.9 ps slow corner, +1319.8 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 45,818 cells, worst +521.1 ps slow corner, +1039.0 ps fast corner | `make synth SYN_TOP=fm_core` |
-| `fm_vector` before placement, hierarchy kept | no negative slack | 391,128 cells, worst +304.9 ps slow corner, +1311.3 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
+| `fm_core` before placement | no negative slack | 45,933 cells, worst +446.6 ps slow corner, +1006.6 ps fast corner | `make synth SYN_TOP=fm_core` |
+| `fm_vector` before placement, hierarchy kept | no negative slack | 401,661 cells, worst +219.4 ps slow corner, +1343.0 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
 | `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
-| `fm_cluster` before placement, hierarchy kept | no negative slack | with the unit reset registers but before the core's registered data request: 2,051,534 cells and 134 macros, worst -902.3 ps slow corner, +852.5 ps fast corner, missed; no reset net among the worst paths (worst from a reset register -39.0 ps, from `i_rst_n` +1822.4 ps) | `make synth SYN_TOP=fm_cluster` |
-| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 176,986 cells and 72 macros flat beside four cluster models, worst +609.8 ps slow corner, +1308.1 ps fast corner (with the cluster model of the run above) | `make synth SYN_TOP=fm_top` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,089,924 cells and 134 macros, worst -195.8 ps slow corner (19 negative endpoints, from a vector load-store port through the shared-memory arbitration into the DMA), +934.5 ps fast corner, missed; from `i_rst_n` -179.8 ps, from the reset registers +363.9 ps (the run before the four-entry load-store queues and the data-port wait register: -124.7 ps) | `make synth SYN_TOP=fm_cluster` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 177,163 cells and 72 macros flat beside four cluster models of the run above, worst -179.8 ps slow corner, the cluster's own path from `i_rst_n`; data paths +683.9 ps; +934.5 ps fast corner, missed | `make synth SYN_TOP=fm_top` |
 | `fm_rr_arbiter` layout | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 49 cells, 6 um2, setup +1300.9 / +1406.7 ps, hold +40.9 / +43.9 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_rr_arbiter` |
 | `fm_router` layout | same | stops in clock tree synthesis on input hold, -461.1 ps slow and -243.0 ps fast after 7,125 hold buffers (setup +776.8 / +1272.0 ps), 30,511 cells, 6,636 um2, missed | `make pnr PNR_TOP=fm_router` |
 | `fm_memtile` and `fm_dma` layouts | same | not completed (memory tile stopped in macro placement after 26 minutes, DMA not started) | `make pnr` |
 | Small-build netlist from an all-X start leaves reset with every control output known, and passes one top-level test | pass | not run: the netlist has 1,530,242 cells and Icarus passed 13 GB while reading it (the router's netlist passes the reset check) | `make gls` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
-| RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.9% of line points and 98.0% of branch points in total, every unit at 96.6% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
-| Test-plan cover points | every point hit | 120 of 142 checks met; the 22 missed are listed in `dv/tests/known_failures.txt` | `make coverage` |
+| RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.7% of line points and 97.9% of branch points in total, every unit at 96.6% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
+| Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
@@ -186,15 +202,17 @@ top-level tests and missed coverage checks are listed in
   loads now request in 32 consecutive cycles, and the row is bound by the
   chained maximum and the NLU, so a small change in core or vector timing
   can still push it over.
-- `fm_cluster` has not yet been timed with the core's registered data
-  request. The last run, with the unit reset registers and the old core,
-  misses 400 MHz at -902.3 ps before placement (6,843 negative endpoints),
-  on the path from one core's memory stage through its PMP check and the
-  shared memory's arbitration into another core's stall, which the request
-  queue takes apart. The reset nets no longer fail. `fm_vector` has not
-  been timed again since its last row.
-- `fm_top` was timed with the cluster model of that older run, and must be
-  timed again once `fm_cluster` has been run on the current RTL.
+- `fm_cluster` misses 400 MHz before placement by 195.8 ps (19 endpoints).
+  A vector load-store port forms its bank request in about 1.3 ns of logic
+  (queue state and the ordering check against older stores), the shared
+  memory arbitrates it combinationally, and the grant reaches the DMA's
+  output FIFO count in the same cycle. The port's request must leave a
+  register, or the DMA must take its grant from one. The worst path from
+  the reset input, into a core's fetch buffer, is -179.8 ps, and `fm_top`'s
+  worst path is that one seen through the cluster model; the path itself
+  has not been traced. The core's other cross-port path, into the
+  data-port wait counter, is gone: the run before that change and the
+  four-entry load-store queues showed -124.7 ps.
 - Every unit layout so far stops in clock tree synthesis on input hold. The
   input minimum delay of the SDC counts from the clock edge at the port,
   while our registers see the propagated tree (543 ps of insertion delay in
@@ -210,38 +228,38 @@ top-level tests and missed coverage checks are listed in
   cells took Icarus past 13 GB before it finished reading them, so neither
   the all-X reset check nor the top-level test on the netlist has run. The
   router's netlist passes the reset check.
-- One- and two-cycle `ndmreset` at a cluster's port (design review R-11) is
-  checked only by an assertion, because the host cannot make `ndmreset`
-  shorter than three cycles and there is no cluster-level testbench. The
-  first cycle of a block reset is not probed at the APB port (R-12).
-- `reset_skew` checks the outcome of an access in the skew cycles as one of
-  the answers the specification allows (an error or a served access, a
-  refused or a completed command), because the specification does not give
-  the cycle at which the top's ports switch, which depends on mesh latency.
-- The formal and unit models of the power controller still model the single
-  cluster reset register, not the unit reset registers one cycle behind it.
+- One- and two-cycle `ndmreset` pulses cannot be made at the ports. Each
+  DMI write is a three-cycle APB transfer, so three cycles is the shortest
+  pulse the host can make. Shorter pulses are covered only by the power
+  controller's proof and an assertion in the cluster (design review R-11).
+- `reset_skew` waits before each reset until every hart is available and the
+  AXI port has been idle for 300 cycles, because instruction-cache refills
+  still in flight hold the cluster reset and move every switch. The wait is
+  a fixed margin, not a condition the ports report. DMA requests to a
+  resetting cluster have no exact-cycle probe, and the AXI row of the reset
+  table is checked only as no valid during the block reset.
 - Inside the vector unit the ALU controller with the mask unit and the
   reduction tree, the sequencer and the bank arbiter stay on the vector
   unit's clock, and the load-store unit is gated as a whole rather than per
   lane.
 - The shared-memory proofs keep three ports and two banks.
-- Mutant `M47` (the reset value of the load-store generator's copy of the
-  privilege mode) is waived as equivalent with a written reason but without
-  a proof, beside `M18`. Yosys's equivalence matching cuts the register in
-  both netlists, so it cannot see a reset value, and no sequential proof from
-  reset has been written.
-- 22 of the 142 cover-point checks are missed and listed in
-  `dv/tests/known_failures.txt`: the requirements' corner case of the last
-  barrier arrival in the cycle of a DMA completion and a Q-channel request
-  (with its two partial points), which `qchannel_barrier_dma` no longer
-  lines up since the core's data request gained a register, AXI bursts of
-  several lengths that no test issues, and Q-channel requests of cluster 2
-  on the large build.
-- `make ci` uses 237 to 280 CPU-minutes, so it needs about two hours on a
-  two-core machine against the 30-minute aim and the 60-minute limit. The
-  coverage instrumentation of the top-level models, the two top-level
-  harness builds and the 58 mutant copies take most of it. The share of
-  each stage was estimated from separate runs and not measured in one run.
+- Mutant `M18` is waived as equivalent with a written reason but without a
+  proof.
+- A third vector memory instruction starts only 9 cycles after the last
+  request of the one two ahead of it, so a run of short loads leaves 6-cycle
+  holes (gaps 0 and 6 for three LMUL 1 loads). A masked instruction that
+  holds a batch in stage 2 while another masked one starts (design review
+  R-17) has no directed test, only the assertion `p_masked_start_idle`.
+- `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
+  it is within the limit of 60. The two top-level harnesses and their
+  tests, the unit models and the mutants' recompiles take most of the time,
+  as the run-time section of the verification document shows. 35
+  large-build test runs and the four mutants that only top-level tests
+  kill are left to `make test-top-release` and `make mutants-release`. In
+  the second make of `make ci` the top-level tests still run after the
+  mutants, because GNU make does not return to an earlier goal while a
+  later one has jobs to start. Holding the mutants until the test stage
+  ends should shorten the run, and has not been measured.
 - The gating table `syn/fm_gating_bits.tsv` must be regenerated with
   `make gating-bits` after any change to cluster RTL, which
   `test-gating-table` enforces.
