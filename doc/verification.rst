@@ -1402,8 +1402,8 @@ The changes made, in order of effect:
   proofs, and everything else follows in a second. In one make with every
   stage the harness's compile lost the job slots to the recursive compiles
   of the unit models and started 27 minutes into the run. Building the
-  test programs in the first make too was tried and measured slower
-  (about 51 minutes), so it was dropped.
+  test programs in the first make too was tried and measured 47 min 14 s
+  on two other cores of the same machine, no faster, so it was dropped.
 
 The top-level tests still run after the mutants in the second make. GNU
 make 4.4 does not go back to an earlier goal whose prerequisite has just
