@@ -100,11 +100,10 @@ clean:
 # its result. The first builds the large build's top-level harness, the
 # longest chain of the run, while elab, lint and the proofs fill the other
 # slots. Started together with the unit models instead, its compile lost the
-# job slots to theirs. The second make runs the
-# other tests, then coverage, which merges the data their runs wrote, and the
-# mutants, whose copies find the unit models in the compiler cache. Every
-# target prints a closing line "NAME: N passed, M failed", and a missing line
-# counts as one failure.
+# job slots to theirs. The second make runs the other tests, then coverage,
+# which merges the data their runs wrote, and the mutants, whose copies find
+# the unit models in the compiler cache. Every target prints a closing line
+# "NAME: N passed, M failed", and a missing line counts as one failure.
 #
 # Each stage prints how long after the start it finished and the CPU time of
 # its recipes. Every recipe of the two makes runs under mk/ci_shell.sh, which
