@@ -1963,6 +1963,12 @@ cluster leaves reset, each core whose ``FETCH_EN`` bit is set fetches from
 No port accepts a transfer while the logic behind it is in reset. The APB
 slave answers every access during the block reset with ``o_pready`` low.
 
+Inside a cluster, a core whose ``FETCH_EN`` bit is set offers its fetch from
+``BOOT_ADDR`` to the instruction cache from the second cycle of its unit reset
+on, so that the cache can take it in the first cycle after the reset.
+This is safe because the cache is in its unit reset in the same cycles and
+takes nothing, and the power controller does not count the offer as work.
+
 Reset timing
 ~~~~~~~~~~~~
 
@@ -2034,10 +2040,10 @@ follows:
   and a Q-channel stop change none of them, apart from the Q-channel
   handshake itself.
 * A core in its unit reset counts as not started for the Q-channel. After a
-  block reset with ``FETCH_EN`` set, a request whose ``QREQn`` falls in
-  cycle E is therefore accepted, and the cores start after the exit. One
-  that falls in E+1 is decided in E+2, when the cores are about to boot,
-  and is denied.
+  block reset with ``FETCH_EN`` written in cycle E, a request whose
+  ``QREQn`` falls in cycle E is therefore accepted, and the cores start
+  after the exit. One that falls in E+1 is decided in E+2, when the cores
+  are about to boot, and is denied with ``QDENY`` high from E+3.
 
 A mesh request is served or refused by the serving network interface in
 the cycle in which it reaches the head of the NI's port queue. If the

@@ -110,6 +110,14 @@ module tb_core_reset;
     expect_known("o_sleeping", o_sleeping);
     expect_known("o_busy", o_busy);
     expect_known("o_quiet", o_quiet);
+
+    // The boot fetch is offered from the second reset cycle on, so that it
+    // goes out in the first cycle after the release
+    if (current_cycle() <= RESET_CYCLES) begin
+      expect_value("o_fetch_valid", o_fetch_valid, 1'b1);
+      expect_value("o_fetch_addr", o_fetch_addr, 32'h8000_0000);
+      expect_value("o_fetch_kill", o_fetch_kill, 1'b0);
+    end
   endtask
 
   initial begin

@@ -7,6 +7,8 @@
 
   logic i_clk = 1'b0;
   string unknown_outputs;
+  string wrong_outputs;
+  string failure_report;
   int failed_cycles = 0;
   int first_failure = -1;
   bit checking = 1'b1;
@@ -30,17 +32,26 @@
     if (valid === 1'b1 && $isunknown(value)) unknown_outputs = {unknown_outputs, " ", name};
   endtask
 
+  task automatic expect_value(input string name, input logic [4095:0] value,
+                              input logic [4095:0] expected);
+    if (value !== expected) wrong_outputs = {wrong_outputs, " ", name};
+  endtask
+
   // Benches change inputs at the falling edge, so we check a little later
   always @(negedge i_clk) begin
     #(CLOCK_PERIOD * 2 / 5);
     if (checking && current_cycle() >= 1) begin
       unknown_outputs = "";
+      wrong_outputs = "";
       check_outputs();
-      if (unknown_outputs != "") begin
+      if (unknown_outputs != "" || wrong_outputs != "") begin
         failed_cycles++;
         if (first_failure < 0) first_failure = current_cycle();
         if (failed_cycles <= REPORT_LIMIT) begin
-          $display("cycle %0d: unknown%s", current_cycle(), unknown_outputs);
+          failure_report = "";
+          if (unknown_outputs != "") failure_report = {" unknown", unknown_outputs};
+          if (wrong_outputs != "") failure_report = {failure_report, " wrong", wrong_outputs};
+          $display("cycle %0d:%s", current_cycle(), failure_report);
         end
       end
     end

@@ -828,6 +828,17 @@ module tb_core;
     end
   end
 
+  // From the second reset cycle on, the boot fetch is already offered
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    reset_seen <= !rst_n;
+    if (!rst_n && reset_seen && !(fetch_valid && fetch_addr == 32'h8000_0000 && !fetch_kill)) begin
+      $display("tb_core: no boot fetch offered in a reset cycle at time %0t", $time);
+      errors++;
+    end
+  end
+
   task automatic apply_reset();
     rst_n <= 1'b0;
     repeat (16) @(posedge clk);
