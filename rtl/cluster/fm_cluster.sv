@@ -140,6 +140,7 @@ module fm_cluster
 
   // Per-core wiring
   logic         [CORES-1:0]       fetch_valid;
+  logic         [CORES-1:0]       fetch_offer;
   logic         [CORES-1:0][31:0] fetch_addr;
   logic         [CORES-1:0]       fetch_ready;
   logic         [CORES-1:0]       fetch_rsp_valid;
@@ -371,8 +372,13 @@ module fm_cluster
     );
 
     // Power state seen by the controller. A request the core offers counts as
-    // work, because its target may take it in any cycle.
-    assign core_busy[core] = busy || demux_busy[core] || fetch_valid[core] || dmem_valid || vq_valid;
+    // work, because its target may take it in any cycle. The boot fetch that
+    // a core offers in its unit reset does not, because a core in reset
+    // counts as not started and the cache takes nothing before the reset
+    // ends. The mask is the unit reset register alone, which misses the
+    // first two cycles of a block reset, while the controller is in reset too.
+    assign fetch_offer[core] = fetch_valid[core] && unit_rst_n_r[RESET_CORE+core];
+    assign core_busy[core] = busy || demux_busy[core] || fetch_offer[core] || dmem_valid || vq_valid;
     assign demux_quiet = demux_posted_idle[core];
     assign core_quiet[core] = quiet && demux_quiet && vector_idle[core];
     assign core_halted[core] = o_debug_halted[core];
@@ -395,6 +401,12 @@ module fm_cluster
           !vq_valid && !fetch_kill[core] && !fence_i[core];
     endproperty
     assert property (p_core_gated_idle);
+
+    // The boot fetch offered in reset waits for the cache's own reset to end
+    property p_reset_fetch_refused;
+      @(posedge i_clk) !unit_rst_n[RESET_CORE+core] |-> !fetch_ready[core];
+    endproperty
+    assert property (p_reset_fetch_refused);
 
     property p_vector_gated_idle;
       @(posedge i_clk) disable iff (!units_rst_n)
@@ -642,7 +654,7 @@ module fm_cluster
 
   assign dma_request = dma_reg_valid || dma_ni_rsp_valid || dma_done_event ||
       (tcdm_rsp_valid[DMA_PORT+:4] != '0);
-  assign icache_request = (fetch_valid != '0) || (fetch_kill != '0) || (fence_i != '0) ||
+  assign icache_request = (fetch_offer != '0) || (fetch_kill != '0) || (fence_i != '0) ||
       icache_flush || refill_rsp_valid || (perf_icache_miss != '0) || (perf_l0_miss != '0);
   assign tcdm_request = (tcdm_req_valid != '0);
   assign periph_request = (periph_req_valid != '0) || (perf_icache_miss != '0) || dma_reg_rsp_valid;
