@@ -558,6 +558,17 @@ prints one result line, for example
        cycle of the test by one makes it fail. Accesses under mesh traffic
        have no fixed cycle and are left to the ``reset_*_traffic`` tests.
      - DR-7, DR-10, R-11, R-12
+   * - ``reset_qchannel_boot``
+     - both
+     - A block reset of cluster 0 with the ``FETCH_EN`` write in cycle E
+       and QREQn falling in E. The cores offer their boot fetch during
+       their unit reset but count as not started, so the request must be
+       accepted with QACCEPTn low from E+9, and ``tiles`` must then run to
+       its end after the exit. A
+       second block reset with QREQn falling in E+1 must be denied with
+       QDENY high from E+3, as the Reset timing section of the interface
+       specification gives it.
+     - DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM

@@ -19,6 +19,11 @@ constexpr unsigned kNdmresetRelease = 1;
 constexpr unsigned kExitRelease = 3;
 constexpr unsigned kBusPath = 4;
 constexpr unsigned kRouterCycles = 2;
+constexpr unsigned kBootDenyDecided = 2;
+
+// A stop requested in E is decided in E+1, the cluster reset follows in
+// E+3, the unit resets are held from E+4 to E+7 and the clocks gated in E+8
+constexpr unsigned kBootStopAccepted = 9;
 
 constexpr unsigned kShortestNdmreset = 3;
 constexpr uint32_t kModePark = 2;
@@ -419,6 +424,60 @@ void sweep_qchannel_exit(Sim &sim, Debugger &debugger, uint32_t entry, uint32_t 
   }
 }
 
+// Block reset with FETCH_EN of cluster 0 written in cycle E and its QREQn
+// falling in cycle E + late. Returns E.
+uint64_t reset_then_request(Sim &sim, unsigned late) {
+  const uint64_t first = sim.env.cycle + 1;
+  const uint64_t end = first + Sim::kResetCycles;
+  run_to(sim, first);
+  sim.assert_reset();
+  run_to(sim, end - 1);
+  sim.apb.start(true, kApbFetchEn, cluster_harts(0));
+  run_to(sim, end);
+  sim.release_reset();
+  run_to(sim, end + late);
+  sim.qchannel.request(0);
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the FETCH_EN write in cycle E");
+  if (sim.apb.result().error) throw TestFailure("the FETCH_EN write in cycle E was answered with PSLVERR");
+  return end;
+}
+
+// The cores offer their boot fetch during their unit reset, which lasts
+// until E+1, but count as not started for the Q-channel until it ends
+std::string test_reset_qchannel_boot(Sim &sim, const Options &options) {
+  start(sim, 2000000);
+  ProgramRun run(sim, program_path(options, "top/tiles"), false);
+
+  // Requested in E: accepted, and the cores boot after the exit
+  uint64_t end = reset_then_request(sim, 0);
+  const QState answer = qchannel_answer(sim, 0, 20000);
+  if (answer != QState::kStopped) {
+    throw TestFailure(format("a stop requested in cycle E was denied, QDENY from cycle E+%llu",
+                             cycle_count(sim.qchannel.last_change(0) - end)));
+  }
+  const uint64_t accepted = sim.qchannel.last_change(0) - end;
+  if (accepted != kBootStopAccepted) {
+    throw TestFailure(format("a stop requested in cycle E was accepted with QACCEPTn low from E+%llu, expected E+%u",
+                             cycle_count(accepted), kBootStopAccepted));
+  }
+  qchannel_release(sim, 0);
+  const uint32_t code = run.finish(600000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u after the exit", code));
+
+  // Requested in E+1: decided in E+2, when the cores are about to boot
+  end = reset_then_request(sim, 1);
+  if (qchannel_answer(sim, 0, 20000) != QState::kDenied) throw TestFailure("a stop requested in cycle E+1 was accepted");
+  const uint64_t denied = sim.qchannel.last_change(0) - end;
+  if (denied != kBootDenyDecided + 1) {
+    throw TestFailure(format("a stop requested in cycle E+1 was denied with QDENY from E+%llu, expected E+%u",
+                             cycle_count(denied), kBootDenyDecided + 1));
+  }
+  qchannel_release(sim, 0);
+  return format("request in E accepted with QACCEPTn low from E+%llu, request in E+1 denied with QDENY from E+%llu, "
+                "cycles=%llu",
+                cycle_count(accepted), cycle_count(denied), cycle_count(sim.env.cycle));
+}
+
 std::string test_reset_skew(Sim &sim, const Options &options) {
   start(sim, 3000000);
   unsigned probes = 0;
@@ -445,6 +504,7 @@ std::string test_reset_skew(Sim &sim, const Options &options) {
 
 const RegisterTests registered({
     {"reset_skew", false, test_reset_skew},
+    {"reset_qchannel_boot", false, test_reset_qchannel_boot},
 });
 
 }  // namespace
