@@ -357,7 +357,8 @@ Stores in the log come from ``o_trace_store``, so a store that is missing
 from the trace or traced twice fails the run. Programs tagged
 ``qemu=compare`` have their commit log compared with QEMU's. One run resets
 the core in the middle of a loop of posted stores and blocking loads and
-checks that a fetch goes out in the first cycle after reset.
+checks that a fetch goes out in the first cycle after reset. Every run
+also checks that the boot fetch is offered from the second reset cycle on.
 
 The random programs come from ``dv/tb/core/gen_random.py`` and are written
 to the build folder. Each one mixes ALU operations, multiplies and divides

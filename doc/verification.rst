@@ -2222,7 +2222,10 @@ more cycles to settle fails too. A few benches differ:
      - Stimulus
      - Outputs left unchecked
    * - ``fm_core``
-     - ``FETCH_EN`` set, fetches accepted and never answered
+     - ``FETCH_EN`` set, fetches accepted and never answered. The boot
+       fetch (valid, address ``0x8000_0000``, no kill) must also be offered
+       in cycles 1 to 4, as the reset section of the interface
+       specification requires.
      - trace outputs, PMP addresses (their region modes are checked)
    * - ``fm_ni``
      - cluster reset released one cycle after the block reset
