@@ -569,6 +569,29 @@ prints one result line, for example
        QDENY high from E+3, as the Reset timing section of the interface
        specification gives it.
      - DR-10
+   * - ``reset_qchannel_ndmreset``
+     - both
+     - Cluster 0 runs ``tiles`` to its end and is left quiet with
+       ``FETCH_EN`` set. Four three-cycle ``ndmreset`` pulses follow, with
+       QREQn falling in E, E+1, E+2 and E+3. The cores leave their unit
+       reset in E+2, so the request in E must be accepted with QACCEPTn
+       low from E+9, the one in E+1 is decided in E+2 and must be denied
+       with QDENY high from E+3, and those in E+2 and E+3 must be denied
+       at once, with QDENY high from the next cycle. QREQn then rises
+       again, QACCEPTn must rise two cycles after it when the request was
+       accepted, and ``tiles`` must run to its end.
+     - DR-10
+   * - ``reset_qchannel_exit``
+     - both
+     - Cluster 0 is stopped right after a block reset, ``FETCH_EN`` is
+       written while it is stopped, and QREQn rises in X, 0 to 63 cycles
+       later. QACCEPTn must rise in X+2, and QREQn falls again in X+3, the
+       first cycle in which the controller can lower it, or in X+4, X+5
+       or X+6, one block reset for each. The cores leave their unit reset
+       in X+4, so the request in X+3 is decided in X+4 and must be denied
+       with QDENY high from X+5, and the later ones must be denied at once,
+       from the cycle after the fall. ``tiles`` must then run to its end.
+     - DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM

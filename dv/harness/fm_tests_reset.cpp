@@ -25,6 +25,22 @@ constexpr unsigned kBootDenyDecided = 2;
 // E+3, the unit resets are held from E+4 to E+7 and the clocks gated in E+8
 constexpr unsigned kBootStopAccepted = 9;
 
+// Q-channel answer. A deny cause in the cycle of the fall raises QDENY in
+// the next cycle. Without one the request is decided a cycle later, and the
+// answer follows the decision by these counts.
+constexpr unsigned kDenyAtOnce = 1;
+constexpr unsigned kRequestDecided = 1;
+constexpr unsigned kDecidedDeny = 1;
+constexpr unsigned kDecidedAccept = 8;
+
+// First cycle out of the unit resets
+constexpr unsigned kNdmresetBoot = kNdmresetRelease + 1;
+constexpr unsigned kExitBoot = kExitRelease + 1;
+
+// Requests from E, and from X+3
+constexpr unsigned kNdmresetRequests = 4;
+constexpr unsigned kExitRequests = 4;
+
 constexpr unsigned kShortestNdmreset = 3;
 constexpr uint32_t kModePark = 2;
 constexpr uint32_t kBusWordOffset = 0x7E00;
@@ -272,15 +288,9 @@ void bus_outcome(Debugger &debugger, uint32_t address, uint32_t expected, bool s
   }
 }
 
-// Every hart available and parked. A refill still out at the next reset
-// would hold the cluster reset and move every switch, so we also wait until
-// the AXI port has been idle for a while.
-void wait_parked(Sim &sim, Debugger &debugger) {
-  for (unsigned c = 0; c < kBuild.clusters; ++c) {
-    debugger.select(c * kBuild.cores);
-    sim.wait([&] { return !(debugger.status() & kAllUnavail); }, kAvailableLimit,
-             format("hart %u to read as available", c * kBuild.cores));
-  }
+// A refill still out at the next reset would hold the cluster reset and
+// move every switch, so we wait until the AXI port has been idle for a while
+void wait_quiet(Sim &sim) {
   uint64_t reads = sim.dram.reads_accepted();
   uint64_t quiet_since = sim.env.cycle;
   sim.wait(
@@ -292,6 +302,16 @@ void wait_parked(Sim &sim, Debugger &debugger) {
         return sim.env.cycle - quiet_since >= kQuietCycles;
       },
       kAvailableLimit, "the AXI port to go quiet");
+}
+
+// Every hart available and parked, and the AXI port quiet
+void wait_parked(Sim &sim, Debugger &debugger) {
+  for (unsigned c = 0; c < kBuild.clusters; ++c) {
+    debugger.select(c * kBuild.cores);
+    sim.wait([&] { return !(debugger.status() & kAllUnavail); }, kAvailableLimit,
+             format("hart %u to read as available", c * kBuild.cores));
+  }
+  wait_quiet(sim);
 }
 
 // ndmreset made by back-to-back dmcontrol writes, the shortest pulse the
@@ -478,6 +498,139 @@ std::string test_reset_qchannel_boot(Sim &sim, const Options &options) {
                 cycle_count(accepted), cycle_count(denied), cycle_count(sim.env.cycle));
 }
 
+// Answer to a request whose QREQn falls in cycle `request`, on a drained
+// cluster whose cores leave their unit reset in cycle `boot`. A core in its
+// unit reset counts as not started and a booting core as awake, so only a
+// decision before `boot` accepts.
+struct Answer {
+  QState state;
+  uint64_t cycle;
+};
+
+Answer expected_answer(uint64_t request, uint64_t boot) {
+  if (request >= boot) return {QState::kDenied, request + kDenyAtOnce};
+  const uint64_t decided = request + kRequestDecided;
+  if (decided < boot) return {QState::kStopped, decided + kDecidedAccept};
+  return {QState::kDenied, decided + kDecidedDeny};
+}
+
+// A cycle as E+n or X+n
+std::string cycle_name(const char *origin, uint64_t base, uint64_t cycle) {
+  const long offset = static_cast<long>(cycle) - static_cast<long>(base);
+  return offset ? format("%s%+ld", origin, offset) : origin;
+}
+
+std::string answer_text(QState state, const char *origin, uint64_t base, uint64_t cycle) {
+  return format("%s from %s", state == QState::kStopped ? "QACCEPTn low" : "QDENY high",
+                cycle_name(origin, base, cycle).c_str());
+}
+
+// Waits for the answer of cluster 0 and checks its kind and first cycle
+Answer check_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base) {
+  const Answer expected = expected_answer(request, boot);
+  const QState state = qchannel_answer(sim, 0, 20000);
+  const uint64_t cycle = sim.qchannel.last_change(0);
+  if (state != expected.state || cycle != expected.cycle) {
+    throw TestFailure(format("a stop requested in %s was answered with %s, expected %s",
+                             cycle_name(origin, base, request).c_str(),
+                             answer_text(state, origin, base, cycle).c_str(),
+                             answer_text(expected.state, origin, base, expected.cycle).c_str()));
+  }
+  return expected;
+}
+
+// The shortest ndmreset, with QREQn of cluster 0 falling `late` cycles
+// after E. The clearing write is not waited for, so that QREQn can fall in
+// E itself. Returns E.
+uint64_t ndmreset_then_request(Sim &sim, unsigned late) {
+  const uint32_t control = kApbDmiBase + 4 * kDmControl;
+  sim.apb_write(control, kDmActive | kNdmReset);
+
+  // Setup phase now and access phase next, so ndmreset is clear from the
+  // cycle after
+  const uint64_t end = sim.env.cycle + 2;
+  sim.apb.start(true, control, kDmActive);
+  run_to(sim, end + late);
+  sim.qchannel.request(0);
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the dmcontrol write that clears ndmreset");
+  if (sim.apb.result().error) throw TestFailure("the dmcontrol write that clears ndmreset was answered with PSLVERR");
+  return end;
+}
+
+// Raises QREQn a few cycles after an accept and checks that QACCEPTn rises
+// in X+2. Returns X.
+uint64_t exit_after(Sim &sim) {
+  sim.run(sim.env.random.range(0, 63));
+  const uint64_t exit = sim.env.cycle;
+  sim.qchannel.release(0);
+  check_accept_rise(sim, 0, exit);
+  return exit;
+}
+
+void expect_tiles(ProgramRun &run, const std::string &request) {
+  const uint32_t code = run.finish(600000);
+  if (code != 0) throw TestFailure(format("the program ended with code %u after the stop requested in %s", code,
+                                          request.c_str()));
+}
+
+// Cluster 0 runs `tiles` to its end and is left quiet with FETCH_EN set.
+// Each ndmreset then boots it again, and only a request decided before the
+// cores leave their unit reset in E+2 is accepted.
+std::string test_reset_qchannel_ndmreset(Sim &sim, const Options &options) {
+  start(sim, 3000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  ProgramRun first(sim, program_path(options, "top/tiles"), false);
+  first.boot(cluster_harts(0));
+  expect_exit_zero(first.finish(600000));
+
+  std::string answers;
+  for (unsigned late = 0; late < kNdmresetRequests; ++late) {
+    wait_quiet(sim);
+    ProgramRun run(sim, program_path(options, "top/tiles"), false);
+    const uint64_t end = ndmreset_then_request(sim, late);
+    const Answer answer = check_answer(sim, end + late, end + kNdmresetBoot, "E", end);
+    if (answer.state == QState::kStopped) {
+      exit_after(sim);
+    } else {
+      qchannel_release(sim, 0);
+    }
+    expect_tiles(run, cycle_name("E", end, end + late));
+    answers += format("%s%s: %s", answers.empty() ? "" : ", ", cycle_name("E", end, end + late).c_str(),
+                      answer_text(answer.state, "E", end, answer.cycle).c_str());
+  }
+  return format("%s, tiles passed after each, cycles=%llu", answers.c_str(), cycle_count(sim.env.cycle));
+}
+
+// Cluster 0 is stopped before FETCH_EN is written, so the cores boot after
+// the exit. QREQn falls again from X+3, the first cycle in which the power
+// controller can lower it after QACCEPTn rises in X+2. The cores leave
+// their unit reset in X+4, so every request is denied.
+std::string test_reset_qchannel_exit(Sim &sim, const Options &options) {
+  start(sim, 3000000);
+
+  std::string answers;
+  for (unsigned late = kExitAcceptRise + 1; late <= kExitAcceptRise + kExitRequests; ++late) {
+    if (late > kExitAcceptRise + 1) {
+      wait_quiet(sim);
+      sim.reset();
+    }
+    ProgramRun run(sim, program_path(options, "top/tiles"), false);
+    if (qchannel_request(sim, 0) != QState::kStopped) throw TestFailure("a stop requested before FETCH_EN was denied");
+    run.boot(cluster_harts(0));
+
+    const uint64_t exit = exit_after(sim);
+    run_to(sim, exit + late);
+    sim.qchannel.request(0);
+    const Answer answer = check_answer(sim, exit + late, exit + kExitBoot, "X", exit);
+    qchannel_release(sim, 0);
+    expect_tiles(run, cycle_name("X", exit, exit + late));
+    answers += format("%s%s: %s", answers.empty() ? "" : ", ", cycle_name("X", exit, exit + late).c_str(),
+                      answer_text(answer.state, "X", exit, answer.cycle).c_str());
+  }
+  return format("%s, tiles passed after each, cycles=%llu", answers.c_str(), cycle_count(sim.env.cycle));
+}
+
 std::string test_reset_skew(Sim &sim, const Options &options) {
   start(sim, 3000000);
   unsigned probes = 0;
@@ -505,6 +658,8 @@ std::string test_reset_skew(Sim &sim, const Options &options) {
 const RegisterTests registered({
     {"reset_skew", false, test_reset_skew},
     {"reset_qchannel_boot", false, test_reset_qchannel_boot},
+    {"reset_qchannel_ndmreset", false, test_reset_qchannel_ndmreset},
+    {"reset_qchannel_exit", false, test_reset_qchannel_exit},
 });
 
 }  // namespace

@@ -83,7 +83,7 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 36 large-build runs of
+To keep `make ci` within an hour on two cores, 38 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
@@ -290,7 +290,7 @@ top-level tests and missed coverage checks are listed in
 - `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 36
+  as the run-time section of the verification document shows. 38
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
