@@ -2181,7 +2181,10 @@ not count for the drain. A wake cause (an event for a waiting core, an
 enabled event interrupt, a debug halt request, a wait cancel or a failed
 posted store of any core, whatever its interrupt enables) that arrives
 during the drain turns the answer into a deny. A drain that has not
-finished after 4096 cycles is also denied.
+finished after 4096 cycles is also denied. A deny cause present in the
+cycle ``QREQn`` falls (F) drives ``QDENY`` high from F+1. Otherwise the
+request is decided in F+1, so a core that wakes or leaves its unit reset
+in that cycle gives ``QDENY`` from F+2.
 
 On accept the unit resets are held for four cycles with the clocks
 running, the clocks are then gated, and ``QACCEPTn`` falls one cycle
