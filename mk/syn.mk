@@ -24,6 +24,12 @@ syn_die_area_fm_memtile := 0 0 425.736 743.58
 syn_core_area_fm_memtile := 2.16 2.16 423.576 741.42
 syn_floorplan_fm_memtile := syn/memtile_floorplan.tcl
 
+# Hold margin of the repair steps in ps. Routed parasitics can take a few ps
+# off a hold path into a macro data pin after the last repair, which runs on
+# global-route estimates, so units with such paths repair to a wider margin.
+SYN_HOLD_MARGIN ?=
+syn_hold_margin_fm_tcdm_bank := 20
+
 # Keep unit hierarchy in Yosys so that each distinct unit is mapped once and
 # the full-size top stays within the memory of one machine
 syn_hierarchical_fm_top := 1
@@ -81,6 +87,7 @@ syn_orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
 	FM_SYN_UTILIZATION=$(SYN_UTILIZATION) FM_SYN_DENSITY=$(SYN_DENSITY) \
 	FM_SYN_DIE_AREA="$(syn_die_area_$(1))" FM_SYN_CORE_AREA="$(syn_core_area_$(1))" \
 	FM_SYN_FLOORPLAN="$(call syn_floorplan,$(1))" \
+	FM_SYN_HOLD_MARGIN=$(or $(SYN_HOLD_MARGIN),$(syn_hold_margin_$(1)),5) \
 	FM_SYN_UNITS="$(syn_units_$(1))" \
 	FM_SYN_MEMORY_MAX_BITS=$(call syn_memory_bits,$(1)) FM_SYN_HIERARCHICAL=$(call syn_hierarchical,$(1)) \
 	FM_SYN_BLOCKS="$(call syn_blocks,$(1),$(3))" \

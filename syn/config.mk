@@ -53,5 +53,5 @@ endif
 export PLACE_DENSITY = $(FM_SYN_DENSITY)
 
 # Repair margins in ps
-export HOLD_SLACK_MARGIN = 5
+export HOLD_SLACK_MARGIN = $(FM_SYN_HOLD_MARGIN)
 export SETUP_SLACK_MARGIN = 0
