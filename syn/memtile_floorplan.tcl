@@ -5,9 +5,11 @@ set core [$block getCoreArea]
 set site [[lindex [$block getRows] 0] getSite]
 set site_width [$site getWidth]
 
-# Macros stand on multiples of eight rows (2.16 um), where their M4 pins also
-# fall on the M4 tracks, so the snap in place_macro leaves them where we put
-# them. A channel of 11 um keeps about 7 um of rows inside the row halos.
+# Macros stand on multiples of eight rows (2.16 um), where the M4 pins of an
+# upright macro also fall on the M4 tracks, so the snap in place_macro leaves
+# it where we put it. The pins of a macro turned upside down miss the tracks,
+# and the snap lifts it by 32 nm. A channel of 11 um keeps about 7 um of rows
+# inside the row halos.
 set row_step [expr {8 * [$site getHeight]}]
 set channel [expr {204 * $site_width}]
 set back_gap [expr {20 * $site_width}]
@@ -47,14 +49,21 @@ set tier_y [list [$core yMin] [expr {[$core yMin] + $tier_pitch}] \
 # A macro has all its pins on one long edge, so the left macro of each pair
 # is mirrored and the two face each other across a channel. The channels of
 # the two tiers of a half line up and open into the stripe.
+#
+# The clock, enable and address pins sit at the top end of that edge. The
+# upper two tiers are turned upside down so that these pins face the stripe
+# in every tier, which halves the clock's reach into the tiers and keeps the
+# macro clock pins close to the flops' insertion delay.
+set orientations {{MY R0} {MY R0} {R180 MX} {R180 MX}}
 for { set bank 0 } { $bank < 4 } { incr bank } {
   set y [lindex $tier_y $bank]
+  lassign [lindex $orientations $bank] left_orientation right_orientation
   for { set column 0 } { $column < 4 } { incr column } {
     for { set half 0 } { $half < 2 } { incr half } {
       set x [expr {$left + (2 * $column + $half) * $pair_pitch}]
-      fm_place [fm_ram $bank [expr {2 * $half}] $column] $x $y MY
+      fm_place [fm_ram $bank [expr {2 * $half}] $column] $x $y $left_orientation
       fm_place [fm_ram $bank [expr {2 * $half + 1}] $column] \
-        [expr {$x + $ram_width + $channel}] $y R0
+        [expr {$x + $ram_width + $channel}] $y $right_orientation
     }
   }
 }
