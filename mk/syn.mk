@@ -8,8 +8,8 @@ PNR_TOP ?=
 PNR_UNITS := fm_router fm_dma fm_core fm_memtile fm_icache fm_ebp fm_ni fm_apb_regs
 PNR_PARTS := fm_vlane fm_nlu fm_vseq fm_vlsu fm_tcdm_bank
 SYN_F ?=
-SYN_UTILIZATION ?= 40
-SYN_DENSITY ?= 0.60
+SYN_UTILIZATION ?=
+SYN_DENSITY ?=
 SYN_CORES ?= 2
 
 # Per-unit file lists, parameters and limits, used unless given on the command line
@@ -23,6 +23,17 @@ syn_files_fm_router := rtl/common/common.f rtl/mesh/mesh.f
 syn_die_area_fm_memtile := 0 0 425.736 743.58
 syn_core_area_fm_memtile := 2.16 2.16 423.576 741.42
 syn_floorplan_fm_memtile := syn/memtile_floorplan.tcl
+
+# Placement and clock tree settings that replace the flow's defaults for one
+# unit. Each of the router's 80 gated buffer entries gets a clock tree across
+# the core, which from BUFx24 came to 959 um2 of buffers stacked on the same
+# branch points, so it uses BUFx8 and places sparser with a site of padding.
+# The memory tile groups its macro clock pins by facing pair.
+syn_density_fm_router := 0.53
+syn_cell_pad_fm_router := 1
+syn_cts_args_fm_router := -sink_clustering_enable -repair_clock_nets -buf_list BUFx8_ASAP7_75t_R
+syn_cts_args_fm_memtile := -sink_clustering_enable -repair_clock_nets -macro_clustering_size 2 \
+	-macro_clustering_max_diameter 40
 
 # Keep unit hierarchy in Yosys so that each distinct unit is mapped once and
 # the full-size top stays within the memory of one machine
@@ -61,6 +72,8 @@ space := $(subst ,, )
 syn_files = $(or $(SYN_F),$(syn_files_$(1)),rtl/fm.f)
 syn_memory_bits = $(or $(SYN_MEMORY_MAX_BITS),$(syn_memory_bits_$(1)),4096)
 syn_hierarchical = $(or $(SYN_HIERARCHICAL),$(syn_hierarchical_$(1)),0)
+syn_utilization = $(or $(SYN_UTILIZATION),$(syn_utilization_$(1)),40)
+syn_density = $(or $(SYN_DENSITY),$(syn_density_$(1)),0.60)
 syn_floorplan = $(if $(syn_floorplan_$(1)),$(CURDIR)/$(syn_floorplan_$(1)))
 syn_variant = $(if $(strip $(1)),$(subst $(space),_,$(strip $(1))),base)$(if $(2),_rtl)
 syn_blocks = $(if $(2),,$(syn_blocks_$(1)))
@@ -78,7 +91,8 @@ syn_expand = $(foreach word,$(filter-out -F -f,$(shell grep -v '^ *//' $(1))),$(
 syn_orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
 	FM_SYN_TOP=$(1) FM_SYN_NAME=$(1) FM_SYN_PARAMS="$(2)" FM_SYN_DIR=$(CURDIR)/syn \
 	FM_SYN_FILES="$(foreach list,$(call syn_files,$(1)),$(call syn_expand,$(list)))" \
-	FM_SYN_UTILIZATION=$(SYN_UTILIZATION) FM_SYN_DENSITY=$(SYN_DENSITY) \
+	FM_SYN_UTILIZATION=$(call syn_utilization,$(1)) FM_SYN_DENSITY=$(call syn_density,$(1)) \
+	FM_SYN_CELL_PAD="$(syn_cell_pad_$(1))" FM_SYN_CTS_ARGS="$(syn_cts_args_$(1))" \
 	FM_SYN_DIE_AREA="$(syn_die_area_$(1))" FM_SYN_CORE_AREA="$(syn_core_area_$(1))" \
 	FM_SYN_FLOORPLAN="$(call syn_floorplan,$(1))" \
 	FM_SYN_UNITS="$(syn_units_$(1))" \

@@ -51,6 +51,15 @@ ifneq ($(FM_SYN_FLOORPLAN),)
 export MACRO_PLACEMENT_TCL = $(FM_SYN_FLOORPLAN)
 endif
 export PLACE_DENSITY = $(FM_SYN_DENSITY)
+ifneq ($(FM_SYN_CELL_PAD),)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(FM_SYN_CELL_PAD)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = $(FM_SYN_CELL_PAD)
+endif
+
+# Clock tree
+ifneq ($(FM_SYN_CTS_ARGS),)
+export CTS_ARGS = $(FM_SYN_CTS_ARGS)
+endif
 
 # Repair margins in ps
 export HOLD_SLACK_MARGIN = 5
