@@ -2047,10 +2047,19 @@ it gets a fixed die of 426 by 744 um and a placement script
 (``syn/memtile_floorplan.tcl``) instead of a utilization figure. Each L2
 bank fills one tier of 16 macros, two tiers below and two above a 69 um
 stripe that holds the logic and the reorder buffer. The macros of a tier
-stand in pairs whose pins face each other across a channel of cell rows,
-and the channels open into the stripe. The AXI pins are placed on the left
-end of the stripe and the other pins on the right end. Every other unit
+stand in pairs whose pins face each other across a channel of cell rows, and
+the channels open into the stripe. A macro's clock and address pins sit at
+one end of its pin edge, so the two upper tiers are turned upside down and
+those pins face the stripe in all four tiers. The AXI pins are placed on the
+left end of the stripe and the other pins on the right end. Every other unit
 takes its die from a utilization of 40%.
+
+A few units replace a default of the flow with a setting of their own in
+``mk/syn.mk``. The router places at a density of 0.53 instead of 0.60 on the
+same die, pads every cell by one site on each side and builds its clock
+trees from BUFx8 buffers. The memory tile's clock tree groups the macro
+clock pins by facing pair, at most two within 40 um. The reasons are given
+with the results below.
 
 After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
 its extracted parasitics and writes ``fm_signoff.rpt`` next to the flow's
@@ -2150,12 +2159,91 @@ after clock tree synthesis and after global routing.
      -
      - not run
 
-In the flow's clock skew report after clock tree synthesis, the memory
-tile's clock reaches a macro clock pin 583 ps after the edge and an L2 flop
-987 ps after it. The hold repair there found 780 failing endpoints and
-inserted 1,601 buffers, and the cause has not been traced. The -4 ps hold
-of the tile's reorder buffer that synthesis shows is not seen at global
-route, but it only counts as closed once the tile signs off.
+Global routing of the router had no overflow (M2 38.9%, M3 36.9%, M4 26.8%,
+M5 17.6%, M6 4.3% and M7 1.1% of the derated tracks), yet the first pass of
+detailed routing left 24,310 violations. That is 690 per thousand instances,
+against about 230 for the event unit and 210 for the network interface. Two
+thirds of them were on M2, most of these end-of-line keep-out (10,722), and
+the rest mainly spacing on M1 and M3. We traced most of the excess to the
+clock tree. Each of the 80 buffer entries has its own clock gate, and the
+placer spreads the 134 flops of an entry over the whole core, bit by bit
+beside the switch multiplexers. Clock tree synthesis then builds an H-tree
+across the core for every gated clock, from BUFx24 buffers only. These 2,021
+buffers (959 um², 13% of the cell area) are added after placement, and the
+80 trees put them on the same branch points, up to 28 in one 5 um square.
+The clock nets carry 22% of the global-route wiring. Apart from the clock
+buffers, the densest cells are the switch multiplexers (AO22 and AO221, 38
+to 41 pins per um² of their own area). They fill a column of bins 20 um
+inside the east edge with 18 signal pins per um², against 7 in the median
+bin.
+
+We compared settings on the router's own netlist and floorplan, from global
+placement through clock tree synthesis and a global route without pin
+access. Densities are the cell area over 5.4 um bins. The flow itself, run
+with the new setting up to clock tree synthesis, gave the same figures and 2
+hold buffers. Detailed routing was not run on any of them, so the time it
+now takes is not known.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Router placement
+     - Clock buffers
+     - Density, 90th and 99th percentile and largest bin
+     - Signal pins per um², 99th percentile and largest bin
+     - Global-route wirelength
+     - Worst setup, slow corner
+   * - Density 0.60, BUFx24 (as in the last run)
+     - 959 um²
+     - 0.79, 0.91, 0.97
+     - 17.5, 18.1
+     - 419,352 um
+     - +727.5 ps
+   * - Density 0.60, BUFx8
+     - 434 um²
+     - 0.69, 0.79, 0.86
+     - 17.3, 18.1
+     - 415,809 um
+     - +736.7 ps
+   * - Density 0.48, BUFx8
+     - 442 um²
+     - 0.56, 0.69, 0.86
+     - 14.7, 16.5
+     - 439,723 um
+     - +713.3 ps
+   * - Density 0.53, one site of padding, BUFx8 (the new setting)
+     - 471 um²
+     - 0.56, 0.68, 0.76
+     - 13.0, 13.8
+     - 452,894 um
+     - +711.1 ps
+
+The memory tile's 1,601 hold buffers come from its macro clock pins. Clock
+tree synthesis gives the 72 macro clock pins a tree of their own, built by
+default from groups of up to four macros across as much as 333 um, and its
+stages take about 150 ps where the wires cross the macros. At the fast
+corner the macro clock pins then see the edge 412 to 810 ps late and the
+flops 472 to 656 ps late. The fakeram Liberty models add no clock insertion
+delay, and their hold time is a flat 50 ps in both corners. Of the 780
+endpoints below the 5 ps repair margin, 588 are macro inputs. 386 of these
+come from a flop (worst -134.8 ps, the bridge's ``stream_beat_r`` into the
+reorder buffer's read address) and 202 from a port (worst -106.8 ps, AXI
+read data into the reorder buffer). Another 182 are flops fed by a port
+(worst -63.3 ps). The network link's receive buffers stand at the right end
+of the stripe, where the clock arrives up to 130 ps after it reaches the
+reference flop in the middle, and the 46 ps input minimum is measured from
+that reference flop. The last 10 run from flop to flop. With the upper tiers
+turned and the macros grouped by facing pair, the macro clock pins see the
+edge 388 to 660 ps late and the flops 427 to 611 ps late. The endpoints
+below the margin drop to 198, of which 182 are the same port-fed flops and 6
+are macro inputs, and the hold repair inserts 333 buffers. We measured this
+by running clock tree synthesis and the hold repair on the placed database
+of the last run, with the macros of the upper tiers turned where they stood
+and the cells not placed again, so the figures hold only until the tile is
+laid out again. On that database a macro enable in the top tier misses setup
+by 14.6 ps, because its buffer chain still leads to where the pin used to
+be. The -4 ps hold of the tile's reorder buffer that synthesis shows is not
+seen at global route, but it only counts as closed once the tile signs off.
 
 Netlist checks
 ~~~~~~~~~~~~~~
