@@ -1447,6 +1447,7 @@ makefile with the same shape shows it. Making the mutants wait for the
 whole test stage in ``make ci`` would leave them as the last jobs, where
 their many short runs fill both slots, but that change has not been
 measured, so it is not in the tree.
+
 * The four mutants that only top-level tests kill (``M58`` to ``M61``, the
   cluster peripherals and the host registers) moved to ``make
   mutants-release``, about 2 CPU minutes.
