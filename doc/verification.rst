@@ -1429,8 +1429,8 @@ The changes made, in order of effect:
   build only: power and Q-channel control of one cluster, run control,
   abstract commands and counters of one hart, the block reset, the serial
   store path and ``qchannel_barrier_dma``. The random programs, which
-  exercise one hart at a time, run on the small build only too. These 35
-  large-build runs took about 15 CPU minutes, and ``make
+  exercise one hart at a time, run on the small build only too. These
+  large-build runs, 35 when measured, took about 15 CPU minutes, and ``make
   test-top-release`` still runs them.
 * The large harness is built in a first make, beside elab, lint and the
   proofs, and everything else follows in a second. In one make with every
