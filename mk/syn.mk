@@ -245,10 +245,13 @@ gls-units:
 	echo "gls-units: $(words $(GLS_UNITS)) units passed"
 
 # One top-level test of the harness on the netlist in Verilator, comparing end
-# states because the commit monitors need the RTL hierarchy. Yosys gives each
-# cell the logic of its Liberty function and flattens the netlist, which
-# Verilator converts about three times faster than a hierarchy of small cells.
-# The macros stay instances of their models.
+# states because the commit monitors need the RTL hierarchy. Yosys replaces
+# each cell by the logic of its Liberty function and keeps every design
+# module. We keep the hierarchy because Verilator needs more than 15.8 GB to
+# convert the whole small build as one design. The modules listed in
+# syn/gls/fm_hier.vlt become hierarchical blocks instead, each converted and
+# compiled once for all its instances. The macros stay instances of their
+# models.
 GLS_TEST ?= tiles
 GLS_SIZE = $(if $(findstring SMALL 1,$(GLS_PARAMS)),small,large)
 GLS_LIB_DIR := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -256,23 +259,36 @@ GLS_LIBS := $(addprefix $(GLS_LIB_DIR)/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz
 	OA_RVT_TT_nldm_211120.lib.gz SEQ_RVT_TT_nldm_220123.lib SIMPLE_RVT_TT_nldm_211120.lib.gz)
 GLS_MACRO_LIBS := $(addprefix $(GLS_LIB_DIR)/,$(addsuffix .lib,fakeram7_256x32 fakeram7_2048x39 fakeram_256x128 \
 	fakeregfile_128x64))
+GLS_HIER_BLOCKS := syn/gls/fm_hier.vlt
+GLS_COMPILE_JOBS ?= 2
 
-$(GLS_BUILD)/flat.v: $(GLS_NETLIST) syn/gls/fm_icg_model.sv
+# Plain module names, so that the block list can name them
+$(GLS_BUILD)/named.v: $(GLS_NETLIST) syn/gls/module_names.py
 	@mkdir -p $(@D)
-	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/flat.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
-		read_verilog -sv syn/gls/fm_icg_model.sv; read_liberty -lib $(GLS_MACRO_LIBS); read_verilog $(GLS_NETLIST); \
-		hierarchy -check -top $(GLS_TOP); proc; flatten; opt_clean -purge; write_verilog -noattr $@"
+	$(PYTHON) syn/gls/module_names.py $(GLS_NETLIST) -o $@ --list $(GLS_BUILD)/module_names.txt
 
-# The harness sources and programs are defined in mk/top.mk, which is read later
+$(GLS_BUILD)/cells.v: $(GLS_BUILD)/named.v syn/gls/fm_icg_model.sv
+	TMPDIR=/tmp yosys -q -l $(GLS_BUILD)/cells.log -p "read_liberty -ignore_miss_func $(GLS_LIBS); \
+		read_verilog -sv syn/gls/fm_icg_model.sv; read_liberty -lib $(GLS_MACRO_LIBS); read_verilog $<; \
+		hierarchy -check -top $(GLS_TOP); proc; flatten -noscopeinfo; opt_clean -purge; write_verilog -noattr $@"
+
+# The first Verilator run only plans the blocks, but it would hold the parsed
+# netlist (about 5 GB) while it converts them. We give it a make that does
+# nothing and convert the blocks after it exits, one at a time, each in about
+# 3 GB. The netlist model is built without coverage. The harness sources and
+# programs are defined in mk/top.mk, which is read later.
 .SECONDEXPANSION:
-$(GLS_BUILD)/Vfm_dut: $(GLS_BUILD)/flat.v syn/gls/fm_macro_models.sv $$(TOP_HARNESS_SOURCES) \
-		$$(TOP_HEADERS) $$(TOP_MODEL_LIB)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --Mdir $(@D)/obj $(GLS_BUILD)/flat.v syn/gls/fm_macro_models.sv \
+$(GLS_BUILD)/Vfm_dut: $(GLS_BUILD)/cells.v syn/gls/fm_macro_models.sv $(GLS_HIER_BLOCKS) \
+		$$(TOP_HARNESS_SOURCES) $$(TOP_HEADERS) $$(TOP_MODEL_LIB)
+	MAKE=true $(VERILATOR) $(filter-out $(VERILATOR_COVERAGE),$(TOP_VERILATOR_FLAGS)) --hierarchical \
+		--Mdir $(@D)/obj $(GLS_HIER_BLOCKS) $(GLS_BUILD)/cells.v syn/gls/fm_macro_models.sv \
 		--top-module $(GLS_TOP) -CFLAGS "$(call top_cflags,$(GLS_SIZE))" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/verilator.log 2>&1 \
 		|| (tail -n 30 $(@D)/verilator.log; exit 1)
-	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+	$(MAKE) --no-print-directory -j1 -C $(@D)/obj -f Vfm_dut_hier.mk hier_verilation \
 		>> $(@D)/verilator.log 2>&1 || (tail -n 30 $(@D)/verilator.log; exit 1)
+	$(MAKE) --no-print-directory -j$(GLS_COMPILE_JOBS) -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) \
+		OPT_SLOW=-O0 >> $(@D)/verilator.log 2>&1 || (tail -n 30 $(@D)/verilator.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
 
 gls-top: $(GLS_BUILD)/Vfm_dut $$(TOP_PROGRAMS)
