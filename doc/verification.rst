@@ -2173,11 +2173,10 @@ the flow's synthesis step (``make gls-netlist``) and then two checks:
   control output (APB ready, every AXI valid and ready, the Q-channel
   outputs and the interrupts) in any of the 256 cycles after the reset.
 * ``make gls-top`` runs one top-level test (``GLS_TEST``, ``tiles`` unless
-  set) of the C++ harness on the netlist in Verilator. Yosys gives every
-  cell the logic of its Liberty function and flattens the netlist first,
-  and the clock gate, whose Liberty view has no function, comes from
-  ``syn/gls/fm_icg_model.sv``. The commit monitors need the RTL hierarchy,
-  so the test compares end states (as with ``TOP_TRACE=0``).
+  set) of the C++ harness on the netlist in Verilator. The commit monitors
+  need the RTL hierarchy, so the test compares end states (as with
+  ``TOP_TRACE=0``). The netlist model keeps the design hierarchy, as
+  described at the end of this section.
 
 Another top can be given, for example ``make gls-reset GLS_TOP=fm_router``,
 which uses ``syn/gls/tb_router_reset.sv``. The router's netlist (30,511
@@ -2307,4 +2306,113 @@ The small build synthesizes to 1,530,242 cells (2.8e5 um²) in 1 h 55 min,
 netlist on a machine shared with other jobs. With the platform's cell
 models it had taken 13.4 GB after two minutes, and 12.6 GB with cells
 written from their Liberty functions, and both runs were stopped there.
-So neither ``gls-reset`` nor ``gls-top`` has run on the whole small build.
+So ``gls-reset`` has not run on the whole small build.
+
+``make gls-top`` does run on it, because its model keeps the hierarchy of
+the netlist. The flow synthesizes each cluster with its units kept apart
+and merges identical instances, which leaves 58 modules. Their definitions
+hold 410,376 cells, and their instances add up to 1,554,677. Converted as
+one design, that netlist needs more memory than Verilator had beside a
+layout, and such a run was stopped at 15.8 GB. The target builds the model
+in four steps:
+
+#. ``syn/gls/module_names.py`` gives each module its RTL name, so that the
+   block list can name it. A module that the flow made twice from one RTL
+   module takes its instance name too (``fm_vpipe_u_mul``).
+#. Yosys replaces every cell by the logic of its Liberty function and keeps
+   every design module. The clock gate, whose Liberty view has no function,
+   comes from ``syn/gls/fm_icg_model.sv``, and the macros stay instances of
+   ``syn/gls/fm_macro_models.sv``.
+#. Verilator converts each module listed in ``syn/gls/fm_hier.vlt`` as a
+   hierarchical block, once for all its instances. A first run plans the
+   blocks, and then the blocks and the top are converted one at a time.
+   Every run parses the whole netlist, which accounts for most of its
+   memory.
+#. The C++ compiles with two jobs (``GLS_COMPILE_JOBS``) at -O1, the cold
+   code at -O0, and without coverage.
+
+.. list-table:: Netlist model of the small build
+   :header-rows: 1
+
+   * - Step
+     - Wall time
+     - Peak memory
+   * - Module names
+     - 1.4 s
+     - 14 MB
+   * - Yosys, cells to logic
+     - 148 s
+     - 3.9 GB
+   * - Verilator, plan
+     - 87 s
+     - 4.8 GB
+   * - Verilator, seven blocks and the top
+     - 856 s
+     - 3.2 GB
+   * - C++ compile, two jobs
+     - about 490 s
+     - 1.0 GB per job
+   * - ``tiles``, 53,063 cycles
+     - 9 s
+     - 27 MB
+
+.. list-table:: Verilator runs, in the order of the build
+   :header-rows: 1
+
+   * - Module
+     - Instances
+     - Cells converted
+     - Wall time
+     - Memory
+   * - ``fm_router``
+     - 2
+     - 30,361
+     - 79 s
+     - 3.0 GB
+   * - ``fm_core``
+     - 4
+     - 53,212
+     - 109 s
+     - 3.1 GB
+   * - ``fm_vlane``
+     - 8
+     - 70,443
+     - 134 s
+     - 3.2 GB
+   * - ``fm_valu_ctrl``
+     - 4
+     - 16,204
+     - 71 s
+     - 3.0 GB
+   * - ``fm_vlsu``
+     - 4
+     - 31,594
+     - 86 s
+     - 3.0 GB
+   * - ``fm_vseq``
+     - 4
+     - 18,333
+     - 74 s
+     - 3.0 GB
+   * - ``fm_cluster``
+     - 2
+     - 201,854
+     - 234 s
+     - 3.2 GB
+   * - ``fm_top``
+     - 1
+     - 49,331
+     - 68 s
+     - 2.8 GB
+
+The cells converted by a run are those of its module and of every
+submodule that is not a block of its own, so 471,332 cells are converted in
+all instead of 1.5 million. A whole build took 27 minutes while other jobs
+ran and 18 on a quieter machine, and never more than 4.8 GB, so it fits
+beside a layout of up to 17 GB.
+
+``tiles`` passes on this model with seed 1 in 53,063 cycles, as many as on
+the RTL. To show that the test sees the netlist, we built the model once
+more from a copy in which one read-data bit of the shared-memory bank (bit
+5 of ``o_rsp_rdata`` in ``fm_tcdm_bank``) comes from an OR cell instead of
+an AND cell, and there ``tiles`` fails with exit code 512.
