@@ -103,7 +103,7 @@ OpenROAD flow in `$FLOW_HOME`: `make synth` (synthesis and timing before
 placement), `make pnr` (layout of each unit to a routed block with sign-off
 checks, and `make floorplan` and `make place`, which stop one unit's layout
 early), `make gls` (the synthesized small build from an all-X start in
-Icarus, and one top-level test on the netlist) and `make gls-units` (the
+Icarus, and one top-level test on the netlist in Verilator) and `make gls-units` (the
 same reset check on each unit's routed netlist). `make model`, `make synth`,
 the layout targets and the netlist checks run outside CI.
 
@@ -154,7 +154,8 @@ those of the specification.
 | `fm_memtile` layout | same | not completed: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout | same | not completed: through global routing, setup +723.4 ps at the slow corner and hold +40.8 ps at the fast corner on global-route parasitics, no hold buffer, 3,473 um2; detailed routing was killed when the machine ran out of memory beside the router's, and a second run on four threads (5,389 violations after the first pass, 8.6 GB) was stopped by hand in its second pass | `make pnr PNR_TOP=fm_ni` |
 | `fm_dma`, `fm_core`, `fm_icache` layouts, and the parts `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu`, `fm_tcdm_bank` | same | not run | `make pnr` |
-| Small-build netlist from an all-X start leaves reset with every control output known, and passes one top-level test | pass | not run: the netlist (283,542 um2, about 1.5 million cells) is synthesized, Icarus passed 13 GB while reading it, and Verilator was killed at 15.8 GB converting it beside a layout | `make gls` |
+| Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
+| Small-build netlist from an all-X start leaves reset with every control output known | pass | not run: Icarus passed 13 GB while reading the netlist (about 1.5 million cells) | `make gls-reset` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_ebp` and `fm_apb_regs` (the other 11 units have no layout yet, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.7% of line points and 97.9% of branch points in total, every unit at 96.6% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
@@ -255,16 +256,17 @@ top-level tests and missed coverage checks are listed in
   one lane (65,820) are larger than the size at which units were to be
   split, and may not fit one layout. Detailed routing takes most of each run
   (the event unit's 4,871 cells took 43 minutes on one core in all).
-- The top-level test on the small build's netlist has not run. The netlist,
-  synthesized with its clusters from RTL (283,542 um2, `make gls-netlist`,
-  33 minutes and 1.5 GB), is there, and Yosys flattens it in 2 min 33 s and
-  4.4 GB. Verilator was killed when memory ran out while it converted the
-  flat netlist, at 15.8 GB, with a layout using about 8 GB beside it, so it
-  needs a machine of its own or a netlist kept in hierarchy. The all-X reset
-  check of the whole small build has not run either, because Icarus took 13
-  GB before it finished reading the netlist. Each unit's own bench passes on
-  its synthesized netlist, and on the routed netlists of the event unit and
-  the host registers.
+- The all-X reset check of the whole small build has not run, because Icarus
+  took 13 GB before it finished reading its netlist (about 1.5 million
+  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). Each
+  unit's own bench passes on its synthesized netlist and on every routed
+  netlist there is. The top-level test on the small build's netlist runs in
+  Verilator, which has two states, so it starts every flop from a random
+  value, compares end states only and cannot see an unknown. Only `tiles` on
+  seed 1 has run there. Its build stops Verilator after planning the
+  hierarchical blocks by giving it a make that does nothing, which Verilator
+  5.052 reads from the environment; a version that ignores it would hold the
+  parsed netlist (about 5 GB) while the blocks convert.
 - One- and two-cycle `ndmreset` pulses cannot be made at the ports. Each
   DMI write is a three-cycle APB transfer, so three cycles is the shortest
   pulse the host can make. Shorter pulses are covered only by the power
