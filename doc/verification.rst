@@ -2093,8 +2093,11 @@ A few units replace a default of the flow with a setting of their own in
 ``mk/syn.mk``. The router places at a density of 0.53 instead of 0.60 on the
 same die, pads every cell by one site on each side and builds its clock
 trees from BUFx8 buffers. The memory tile's clock tree groups the macro
-clock pins by facing pair, at most two within 40 um. The reasons are given
-with the results below.
+clock pins by facing pair, at most two within 40 um. The memory tile and the
+shared-memory bank repair hold to a margin of 20 ps instead of 5 ps, because
+the last repair runs on global-route parasitics and the bank's first layout
+lost 5.5 ps on a path into a macro's write-data pin after detailed routing.
+The reasons for the others are given with the results below.
 
 After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
 its extracted parasitics and writes ``fm_signoff.rpt`` next to the flow's
@@ -2179,14 +2182,34 @@ after clock tree synthesis and after global routing.
      - up to 987 ps on a flop and 583 ps on a macro clock pin after clock tree synthesis
      - 1,601 hold buffers; detailed routing stopped by hand
    * - ``fm_ni``
-     - 23,909 before placement
+     - 24,392
      - 3,473 um²
-     - +723.4 ps at global route
-     - +40.8 ps at global route, fast corner
-     - up to 277 ps after clock tree synthesis
-     - no hold buffer; detailed routing killed when memory ran out, a second run stopped by hand in its second pass (5,389 violations after the first)
-   * - ``fm_dma``, ``fm_core``, ``fm_icache``, ``fm_vlane``, ``fm_nlu``,
-       ``fm_vseq``, ``fm_vlsu``, ``fm_tcdm_bank``
+     - +746.1 ps, +1137.0 ps
+     - +66.9 ps, +44.2 ps
+     - 173.2 to 212.4 ps, 101.3 to 130.7 ps
+     - passes, no DRC violation, no hold buffer (third run, detailed routing resumed from global routing: 43 min on five threads, 9.2 GB)
+   * - ``fm_nlu``
+     - 10,865
+     - 1,382 um²
+     - +944.7 ps, +1449.3 ps
+     - +84.7 ps, +48.9 ps
+     - 109.1 to 128.1 ps, 59.5 to 72.3 ps
+     - passes, no DRC violation, no hold buffer (13 min, 4.8 GB)
+   * - ``fm_vseq``
+     - 14,055
+     - 1,724 um²
+     - +456.9 ps, +1011.1 ps
+     - +78.2 ps, +47.6 ps
+     - 124.1 to 150.4 ps, 68.0 to 87.8 ps
+     - passes, no DRC violation, no hold buffer (20 min, 6.2 GB)
+   * - ``fm_tcdm_bank``
+     - 4,453 and 4 macros
+     - 1,898 um²
+     - +631.3 ps, +1118.1 ps
+     - +69.4 ps, +8.0 ps
+     - 176.5 to 228.8 ps, 95.9 to 126.8 ps
+     - passes with a 20 ps hold margin, 10 hold buffers (9 min, 3.8 GB); the first run, with the 5 ps margin, ended at -0.5 ps fast-corner hold from a write-data register into a macro's write-data pin
+   * - ``fm_dma``, ``fm_core``, ``fm_icache``, ``fm_vlane``, ``fm_vlsu``
      -
      -
      -

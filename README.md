@@ -150,13 +150,16 @@ those of the specification.
 | `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 177,163 cells and 72 macros flat beside four cluster models of the run above, worst -179.8 ps slow corner, the cluster's own path from `i_rst_n`; data paths +683.9 ps; +934.5 ps fast corner, missed | `make synth SYN_TOP=fm_top` |
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
-| `fm_router` layout | same | not completed: through clock tree synthesis (2 hold buffers, where the constraints before gave -461.1 ps and stopped the flow after 7,125) and global routing, setup +683.7 ps at the slow corner and hold +31.7 ps at the fast corner on global-route parasitics, 7,565 um2; detailed routing stopped by hand after 2 h 31 min in its third pass, with 24,310 and then 6,253 violations after the first two and a peak of 17.3 GB on five threads | `make pnr PNR_TOP=fm_router` |
-| `fm_memtile` layout | same | not completed: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's | `make pnr PNR_TOP=fm_memtile` |
-| `fm_ni` layout | same | not completed: through global routing, setup +723.4 ps at the slow corner and hold +40.8 ps at the fast corner on global-route parasitics, no hold buffer, 3,473 um2; detailed routing was killed when the machine ran out of memory beside the router's, and a second run on four threads (5,389 violations after the first pass, 8.6 GB) was stopped by hand in its second pass | `make pnr PNR_TOP=fm_ni` |
-| `fm_dma`, `fm_core`, `fm_icache` layouts, and the parts `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu`, `fm_tcdm_bank` | same | not run | `make pnr` |
+| `fm_router` layout | same | not completed, first attempt: through clock tree synthesis (2 hold buffers) and global routing, setup +683.7 ps at the slow corner and hold +31.7 ps at the fast corner on global-route parasitics, 7,565 um2; detailed routing stopped by hand after 2 h 31 min in its third pass, with 24,310 and then 6,253 violations after the first two and a peak of 17.3 GB on five threads. The settings of the second attempt (density 0.53, one site of padding, BUFx8 clock buffers) are in `mk/syn.mk`; it has not run | `make pnr PNR_TOP=fm_router` |
+| `fm_memtile` layout | same | not completed, first attempt: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's. The second attempt (upper tiers turned, macro clock pins grouped by facing pair, 20 ps hold margin) has not run | `make pnr PNR_TOP=fm_memtile` |
+| `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
+| `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
+| `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
+| `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
+| `fm_dma`, `fm_core`, `fm_icache` layouts, and the parts `fm_vlane` and `fm_vlsu` | same | not run | `make pnr` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
 | Small-build netlist from an all-X start leaves reset with every control output known | pass | not run: Icarus passed 13 GB while reading the netlist (about 1.5 million cells) | `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_ebp` and `fm_apb_regs` (the other 11 units have no layout yet, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_nlu`, `fm_vseq` and `fm_tcdm_bank` (the other 7 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, shared-memory order and data, barriers, the clock-gate model | all proven | 9 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.7% of line points and 97.9% of branch points in total, every unit at 96.6% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
@@ -189,6 +192,10 @@ the lane's NLU, the sequencer, the load-store unit and one shared-memory
 bank with its crossbar slice, `PNR_PARTS`). The cluster, the debug module
 and the top are not laid out. The memory tile has a fixed die and a macro
 placement script, and the others take their die from a 40% utilization.
+A few units have settings of their own in `mk/syn.mk`: the router places
+sparser and builds its clock trees from smaller buffers, the memory tile
+groups its macro clock pins by facing pair, and the memory tile and the
+shared-memory bank repair hold to a 20 ps margin instead of 5 ps.
 The run fails on a missing or unparsable report. The port delays of the
 SDC count from the clock pin of one of the unit's own flops, so after clock
 tree synthesis a neighbour in the same balanced tree launches and captures
@@ -199,11 +206,15 @@ the range over every clock pin of the unit:
 |---|---|---|
 | `fm_ebp` | 158.8 to 199.3 ps | 81.8 to 103.9 ps |
 | `fm_apb_regs` | 117.8 to 135.5 ps | 59.2 to 71.1 ps |
+| `fm_ni` | 173.2 to 212.4 ps | 101.3 to 130.7 ps |
+| `fm_nlu` | 109.1 to 128.1 ps | 59.5 to 72.3 ps |
+| `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
+| `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on the event unit and the host registers, the only
-routed netlists so far, and each unit's bench also passes on its
-synthesized netlist (`make gls-reset GLS_TOP=<unit> GLS_PARAMS=`).
+netlist. It passes on the six routed netlists there are so far, and each
+unit's bench also passes on its synthesized netlist (`make gls-reset
+GLS_TOP=<unit> GLS_PARAMS=`).
 
 ## Known issues
 
@@ -239,23 +250,25 @@ top-level tests and missed coverage checks are listed in
   has not been traced. The core's other cross-port path, into the
   data-port wait counter, is gone: the run before that change and the
   four-entry load-store queues showed -124.7 ps.
-- Of the units and parts that `make pnr` lays out, only the event unit and
-  the host registers have been taken to the end, and both pass. The router
-  now gets through clock tree synthesis with two hold buffers (the
-  constraints before stopped it there) and meets setup and hold at global
-  routing, but its detailed routing was stopped after 2 h 31 min with about
-  6,000 violations open, down from 24,310 after the first pass. The memory
-  tile and the network interface ran through global routing with no negative
-  slack on global-route parasitics, but neither detailed route finished. The
-  router's detailed route alone took 17 GB with five threads, the network
-  interface's was killed when memory ran out beside it, and the memory
-  tile's was stopped by hand to leave room. Layouts must run one at a time,
-  as `make pnr` runs them. `fm_dma`, `fm_core`, `fm_icache` and the parts
-  `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` have not
-  been laid out. The instruction cache (70,512 cells before placement) and
-  one lane (65,820) are larger than the size at which units were to be
-  split, and may not fit one layout. Detailed routing takes most of each run
-  (the event unit's 4,871 cells took 43 minutes on one core in all).
+- Of the units and parts that `make pnr` lays out, six have been taken to
+  the end and pass: the event unit, the host registers, the network
+  interface, the lane's NLU, the vector sequencer and the shared-memory
+  bank. The router's first layout got through global routing with no
+  negative slack, but its detailed routing was stopped after 2 h 31 min
+  with about 6,000 violations open. Its 80 gated buffer entries each had a
+  clock tree of BUFx24 buffers across the core, 13% of the cell area, on
+  top of the switch multiplexers' dense pins. The memory tile's first
+  layout made 1,601 hold buffers at clock tree synthesis, because its macro
+  clock pins got a tree of their own up to 400 ps off the flops', and its
+  detailed routing was stopped by hand. The settings for the second
+  attempt of each are in `mk/syn.mk`, measured only up to global routing.
+  `fm_dma`, `fm_core`, `fm_icache` and the parts `fm_vlane` and `fm_vlsu`
+  have not been laid out. The instruction cache (70,512 cells before
+  placement) and one lane (65,820) are larger than the size at which units
+  were to be split, and may not fit one layout. Layouts must run one at a
+  time, because detailed routing takes most of each run and up to 17 GB.
+  The memory tile's -4 ps hold in its reorder buffer is not closed until
+  the tile signs off.
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
   cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). Each
