@@ -2096,7 +2096,7 @@ trees from BUFx8 buffers. The memory tile's clock tree groups the macro
 clock pins by facing pair, at most two within 40 um. The memory tile and the
 shared-memory bank repair hold to a margin of 20 ps instead of 5 ps, because
 the last repair runs on global-route parasitics and the bank's first layout
-lost 5.5 ps on a path into a macro's write-data pin after detailed routing.
+ended at -0.5 ps on a path into a macro's write-data pin after detailed routing.
 The reasons for the others are given with the results below.
 
 After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
