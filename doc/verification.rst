@@ -592,6 +592,26 @@ prints one result line, for example
        with QDENY high from X+5, and the later ones must be denied at once,
        from the cycle after the fall. ``tiles`` must then run to its end.
      - DR-10
+   * - ``reset_qchannel_in_ndmreset``
+     - both
+     - QREQn of cluster 0 falls inside the shortest ``ndmreset``, in E-3,
+       E-2 or E-1, with ``FETCH_EN`` set. The cores count as awake until
+       their unit reset starts in E-1, so with core 0 spinning at the end
+       of ``tiles`` the requests in E-3 and E-2 must be denied with QDENY
+       high from the next cycle, and the one in E-1 is decided in E and
+       must be accepted with QACCEPTn low from E+8. With every core asleep
+       in ``qchannel`` after a block reset, each request is decided in the
+       cycle after its fall and must be accepted with QACCEPTn low from
+       E+6, E+7 and E+8. The stop's cluster reset then starts while the
+       one of the ``ndmreset`` is still held, right after it ends, or one
+       cycle after its release. The test counts the stop's four cycles of
+       unit reset from its own assertion, also where the ``ndmreset``
+       already holds the unit resets, since the Reset timing section makes
+       no exception for that case. After QREQn rises the cores must boot
+       ``tiles`` from ``BOOT_ADDR`` and run it to its end, and no AXI read
+       of the boot line may come before that boot (E+2 after a deny, X+4
+       after an accept).
+     - DR-10
    * - ``mesh_drain``
      - both
      - The last core of each cluster pushes four 2 KiB DMA reads from DRAM

@@ -29,7 +29,7 @@ TOP_TESTS_GATING := gating_barrier barrier_release
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
 TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
-TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit
+TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
@@ -55,7 +55,7 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 	wfi_bus_error power_store_error debug_run_control debug_registers debug_step debug_sba debug_barrier_halt \
 	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
 	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
-	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit
+	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
 TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
 TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \

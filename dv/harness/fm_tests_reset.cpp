@@ -41,12 +41,18 @@ constexpr unsigned kExitBoot = kExitRelease + 1;
 constexpr unsigned kNdmresetRequests = 4;
 constexpr unsigned kExitRequests = 4;
 
+// Unit resets of an ndmreset from its cycle 2
+constexpr unsigned kNdmresetUnitReset = 2;
+
 constexpr unsigned kShortestNdmreset = 3;
 constexpr uint32_t kModePark = 2;
 constexpr uint32_t kBusWordOffset = 0x7E00;
 constexpr uint32_t kBootBeforeReset = 0x80004000u;
 constexpr uint64_t kAvailableLimit = 20000;
 constexpr uint64_t kQuietCycles = 300;
+constexpr unsigned kSleepMarks = 2;
+constexpr uint32_t kSleepMark = 0x600D0000u;
+constexpr uint64_t kSleepCycles = 500;
 
 uint32_t tcdm_base(unsigned cluster) { return kTcdmBase + cluster * kTcdmStride; }
 uint32_t all_harts() { return (1u << kBuild.harts()) - 1; }
@@ -501,16 +507,18 @@ std::string test_reset_qchannel_boot(Sim &sim, const Options &options) {
 // Answer to a request whose QREQn falls in cycle `request`, on a drained
 // cluster whose cores leave their unit reset in cycle `boot`. A core in its
 // unit reset counts as not started and a booting core as awake, so only a
-// decision before `boot` accepts.
+// decision before `boot` accepts. Cores that still run before their unit
+// reset count as awake in the cycles before `running_until`.
 struct Answer {
   QState state;
   uint64_t cycle;
 };
 
-Answer expected_answer(uint64_t request, uint64_t boot) {
-  if (request >= boot) return {QState::kDenied, request + kDenyAtOnce};
+Answer expected_answer(uint64_t request, uint64_t boot, uint64_t running_until = 0) {
+  const auto awake = [&](uint64_t cycle) { return cycle < running_until || cycle >= boot; };
+  if (awake(request)) return {QState::kDenied, request + kDenyAtOnce};
   const uint64_t decided = request + kRequestDecided;
-  if (decided < boot) return {QState::kStopped, decided + kDecidedAccept};
+  if (!awake(decided)) return {QState::kStopped, decided + kDecidedAccept};
   return {QState::kDenied, decided + kDecidedDeny};
 }
 
@@ -525,18 +533,27 @@ std::string answer_text(QState state, const char *origin, uint64_t base, uint64_
                 cycle_name(origin, base, cycle).c_str());
 }
 
-// Waits for the answer of cluster 0 and checks its kind and first cycle
-Answer check_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base) {
-  const Answer expected = expected_answer(request, boot);
+// Waits for the answer of cluster 0 and returns it. A kind or first cycle
+// other than the expected one is described in `mismatch`.
+Answer await_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base,
+                    uint64_t running_until, std::string &mismatch) {
+  const Answer expected = expected_answer(request, boot, running_until);
   const QState state = qchannel_answer(sim, 0, 20000);
   const uint64_t cycle = sim.qchannel.last_change(0);
   if (state != expected.state || cycle != expected.cycle) {
-    throw TestFailure(format("a stop requested in %s was answered with %s, expected %s",
-                             cycle_name(origin, base, request).c_str(),
-                             answer_text(state, origin, base, cycle).c_str(),
-                             answer_text(expected.state, origin, base, expected.cycle).c_str()));
+    mismatch = format("a stop requested in %s was answered with %s, expected %s",
+                      cycle_name(origin, base, request).c_str(), answer_text(state, origin, base, cycle).c_str(),
+                      answer_text(expected.state, origin, base, expected.cycle).c_str());
   }
-  return expected;
+  return {state, cycle};
+}
+
+// Waits for the answer of cluster 0 and checks its kind and first cycle
+Answer check_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base) {
+  std::string mismatch;
+  const Answer answer = await_answer(sim, request, boot, origin, base, 0, mismatch);
+  if (!mismatch.empty()) throw TestFailure(mismatch);
+  return answer;
 }
 
 // The shortest ndmreset, with QREQn of cluster 0 falling `late` cycles
@@ -602,6 +619,133 @@ std::string test_reset_qchannel_ndmreset(Sim &sim, const Options &options) {
   return format("%s, tiles passed after each, cycles=%llu", answers.c_str(), cycle_count(sim.env.cycle));
 }
 
+// The shortest ndmreset, its setting write started now, with QREQn of
+// cluster 0 falling in cycle `fall` of the pulse. Returns E.
+uint64_t request_in_ndmreset(Sim &sim, unsigned fall) {
+  const uint32_t control = kApbDmiBase + 4 * kDmControl;
+  const uint64_t first = sim.env.cycle + 1 + kDmiAnswer;
+  const uint64_t end = first + kShortestNdmreset;
+  const uint64_t request = first + fall;
+  sim.apb.start(true, control, kDmActive | kNdmReset);
+
+  // The clearing write has its setup phase in the cycle after the setting
+  // write completes
+  uint64_t set_done = 0;
+  while (sim.env.cycle < end) {
+    if (sim.env.cycle == request) sim.qchannel.request(0);
+    if (sim.env.cycle == end - 2) {
+      if (sim.apb.busy() || set_done != first || sim.apb.result().error) {
+        throw TestFailure(format("the dmcontrol write that sets ndmreset completed in cycle %llu, expected %llu",
+                                 cycle_count(set_done), cycle_count(first)));
+      }
+      sim.apb.start(true, control, kDmActive);
+    }
+    sim.step();
+    if (!set_done && !sim.apb.busy()) set_done = sim.env.cycle - 1;
+  }
+  sim.wait([&] { return !sim.apb.busy(); }, ApbHost::kTimeout + 4, "the dmcontrol write that clears ndmreset");
+  expect_done({sim.apb.result(), sim.env.cycle - 1}, end, "the dmcontrol write that clears ndmreset");
+  return end;
+}
+
+// Every AXI read of the boot line from cycle `from` on must come from the
+// boot in cycle `boot` or later, and there must be one
+void check_boot_fetch(Sim &sim, uint32_t entry, uint64_t from, uint64_t boot, const std::string &request) {
+  unsigned reads = 0;
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) {
+    const bool boot_line = read.address <= entry && entry < read.address + read.beats * AxiDram::kBusBytes;
+    if (read.cycle < from || !boot_line) continue;
+    if (read.cycle < boot) {
+      throw TestFailure(format("the boot line was read in cycle %llu, before the boot in %llu, after the stop "
+                               "requested in %s",
+                               cycle_count(read.cycle), cycle_count(boot), request.c_str()));
+    }
+    ++reads;
+  }
+  if (!reads) throw TestFailure(format("no read of the boot line after the stop requested in %s", request.c_str()));
+}
+
+// The cores of cluster 0 run `qchannel` until every one sleeps
+void put_to_sleep(Sim &sim, const Options &options) {
+  ProgramRun sleeper(sim, program_path(options, "top/qchannel"), false);
+  const uint32_t marks = sleeper.program.symbol("power_marks");
+  sleeper.boot(cluster_harts(0));
+  sim.wait(
+      [&] {
+        for (unsigned k = 0; k < kBuild.cores; ++k) {
+          for (unsigned i = 0; i < kSleepMarks; ++i) {
+            if (sim.dram.read32(marks + 4 * (kSleepMarks * k + i)) != kSleepMark + k) return false;
+          }
+        }
+        return true;
+      },
+      400000, "the marks of every core before it sleeps");
+  sim.run(kSleepCycles);
+  wait_quiet(sim);
+}
+
+// QREQn of cluster 0 falls in cycle 0, 1 or 2 of the shortest ndmreset,
+// which are E-3 to E-1. With core 0 spinning at the end of `tiles`, the
+// cores count as awake until their unit reset starts in cycle 2, so the
+// first two are denied at once and the last is decided in E and accepted.
+// With every core asleep in `qchannel` each is decided a cycle after the
+// fall and accepted, and the stop's cluster reset starts while the one of
+// the ndmreset is held, right after it, or one cycle after its release.
+// We expect QACCEPTn eight cycles after the decision in every case, also
+// where the ndmreset already holds the unit resets, because the Reset
+// timing section gives the stop's cycles with no exception for it. The
+// cores then boot `tiles` from BOOT_ADDR, in E+2 after a deny and in X+4
+// after an accept, and nothing may fetch the boot line before that.
+std::string test_reset_qchannel_in_ndmreset(Sim &sim, const Options &options) {
+  start(sim, 6000000);
+  Debugger debugger(sim);
+  debugger.activate();
+  ProgramRun spinner(sim, program_path(options, "top/tiles"), false);
+  spinner.boot(cluster_harts(0));
+  expect_exit_zero(spinner.finish(600000));
+
+  // Every case runs, and wrong answers are listed at the end
+  std::string answers;
+  std::string mismatches;
+  for (unsigned asleep = 0; asleep < 2; ++asleep) {
+    const char *variant = asleep ? "asleep" : "awake";
+    for (unsigned fall = 0; fall < kShortestNdmreset; ++fall) {
+      if (asleep) {
+        sim.reset();
+        debugger.activate();
+        put_to_sleep(sim, options);
+      } else {
+        wait_quiet(sim);
+      }
+
+      // tiles replaces the sleeping program, whose cores fetch nothing more
+      ProgramRun run(sim, program_path(options, "top/tiles"), false);
+      const uint32_t entry = run.program.image.entry;
+      sim.apb_write(kApbBootAddr, entry);
+
+      const uint64_t first = sim.env.cycle + 1 + kDmiAnswer;
+      const uint64_t end = request_in_ndmreset(sim, fall);
+      const std::string request = cycle_name("E", end, first + fall);
+      const uint64_t running_until = asleep ? 0 : first + kNdmresetUnitReset;
+      std::string mismatch;
+      const Answer answer = await_answer(sim, first + fall, end + kNdmresetBoot, "E", end, running_until, mismatch);
+      if (!mismatch.empty()) mismatches += format("%s%s %s", mismatches.empty() ? "" : "; ", variant, mismatch.c_str());
+      uint64_t boot = end + kNdmresetBoot;
+      if (answer.state == QState::kStopped) {
+        boot = exit_after(sim) + kExitBoot;
+      } else {
+        qchannel_release(sim, 0);
+      }
+      expect_tiles(run, request);
+      check_boot_fetch(sim, entry, first, boot, request);
+      answers += format("%s%s %s: %s", answers.empty() ? "" : ", ", variant, request.c_str(),
+                        answer_text(answer.state, "E", end, answer.cycle).c_str());
+    }
+  }
+  if (!mismatches.empty()) throw TestFailure(format("%s (seen: %s)", mismatches.c_str(), answers.c_str()));
+  return format("%s, tiles passed after each, cycles=%llu", answers.c_str(), cycle_count(sim.env.cycle));
+}
+
 // Cluster 0 is stopped before FETCH_EN is written, so the cores boot after
 // the exit. QREQn falls again from X+3, the first cycle in which the power
 // controller can lower it after QACCEPTn rises in X+2. The cores leave
@@ -660,6 +804,7 @@ const RegisterTests registered({
     {"reset_qchannel_boot", false, test_reset_qchannel_boot},
     {"reset_qchannel_ndmreset", false, test_reset_qchannel_ndmreset},
     {"reset_qchannel_exit", false, test_reset_qchannel_exit},
+    {"reset_qchannel_in_ndmreset", false, test_reset_qchannel_in_ndmreset},
 });
 
 }  // namespace
