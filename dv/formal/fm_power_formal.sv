@@ -17,6 +17,7 @@ module fm_power_formal
     input logic i_clk,
     input logic i_rst_n,
     input logic i_other_reset,
+    input logic [CORES-1:0] i_core_rst_n,
     input logic [CORES-1:0] i_core_busy,
     input logic [CORES-1:0] i_core_sleeping,
     input logic [CORES-1:0] i_core_waiting,
@@ -84,6 +85,7 @@ module fm_power_formal
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_cluster_rst_n     (unit_rst_n),
+      .i_core_rst_n        (i_core_rst_n),
       .i_core_busy         (i_core_busy),
       .i_core_sleeping     (i_core_sleeping),
       .i_core_waiting      (i_core_waiting),
@@ -148,10 +150,10 @@ module fm_power_formal
   assign drained = (i_vector_idle == '1) && (i_vq_valid == '0) && !i_dma_busy && !i_dma_request &&
       !i_icache_busy && !i_icache_request && !i_tcdm_busy && !i_tcdm_request && !i_periph_busy &&
       !i_periph_request && !i_ni_busy;
-  assign deny_cause = (i_core_halted != '0) || (i_event_pending != '0) ||
+  assign deny_cause = ((i_core_halted & i_core_rst_n) != '0) || (i_event_pending != '0) ||
       (i_debug_halt_req != '0) || (i_posted_err != '0) || (i_wait_cancel != '0) ||
-      ((i_core_busy & ~i_core_sleeping & ~i_core_waiting) != '0) || i_dma_queue_nonempty ||
-      i_power_request;
+      ((i_core_busy & ~i_core_sleeping & ~i_core_waiting & i_core_rst_n) != '0) ||
+      i_dma_queue_nonempty || i_power_request;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) reset_seen_r <= 1'b1;
@@ -199,6 +201,10 @@ module fm_power_formal
   // Controller rules
   a_reset_first :
   assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+
+  // Every core's unit reset register is a copy of the unit register above
+  a_core_reset_copy :
+  assume property (@(posedge i_clk) i_core_rst_n == {CORES{unit_rst_n_r}});
 
   a_qreq_held_in_reset :
   assume property (@(posedge i_clk) i_rst_n || i_qreq_n);
@@ -410,6 +416,10 @@ module fm_power_formal
   c_deny_drain_limit :
   cover property (@(posedge i_clk) past_valid_r && qdeny && !qdeny_r && !deny_seen_r &&
                   pending_r >= PENDING_W'(DRAIN_LIMIT));
+
+  c_request_core_in_reset :
+  cover property (@(posedge i_clk) past_valid_r && !i_qreq_n && qreq_n_r && !i_core_rst_n[0] &&
+                  i_core_busy[0] && !i_core_sleeping[0] && !i_core_waiting[0] && !u_power.deny);
 
   c_core_gated :
   cover property (@(posedge i_clk) past_valid_r && unit_rst_n && !core_clk_en[0] && core_clk_en[1]);

@@ -662,8 +662,10 @@ module fm_cluster
   // Power controller: Q-channel, cluster reset and clock enables. It sees
   // the cluster reset as the units see it, so the enables stay forced until
   // the last unit register has been released, and a stop counts its reset
-  // cycles from the unit registers. Its Q-channel outputs take the block
-  // reset directly.
+  // cycles from the unit registers. Each core's own unit reset register
+  // marks the core as not started. We take it ahead of the AND with the
+  // block reset, so that the deny has no path from a port. The Q-channel
+  // outputs take the block reset directly.
   logic clocks_stopped;
 
   fm_power #(
@@ -672,6 +674,7 @@ module fm_cluster
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_cluster_rst_n     (units_rst_n),
+      .i_core_rst_n        (unit_rst_n_r[RESET_CORE+:CORES]),
       .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
       .i_core_waiting      (wait_pending),

@@ -20,6 +20,7 @@ module fm_power
     input logic i_cluster_rst_n,
 
     // Cores
+    input logic [CORES-1:0] i_core_rst_n,
     input logic [CORES-1:0] i_core_busy,
     input logic [CORES-1:0] i_core_sleeping,
     input logic [CORES-1:0] i_core_waiting,
@@ -87,13 +88,15 @@ module fm_power
   logic             drained;
 
   // A halted core counts as awake, so a debugger never loses its hart to a
-  // power request. So does a core that is about to boot.
+  // power request. So does a core that is about to boot. A core in its unit
+  // reset counts as neither, because in the first cycle of the reset its
+  // status still shows the state from before it.
   logic [CORES-1:0] core_starting;
 
   assign core_starting = i_fetch_enable & ~i_core_busy & ~i_core_sleeping & ~i_core_halted &
       {CORES{i_cluster_rst_n}};
-  assign core_awake = i_core_halted | core_starting |
-      (i_core_busy & ~i_core_sleeping & ~i_core_waiting);
+  assign core_awake = i_core_rst_n & (i_core_halted | core_starting |
+      (i_core_busy & ~i_core_sleeping & ~i_core_waiting));
   assign core_wake = i_event_pending | i_debug_halt_req | i_posted_err | i_wait_cancel;
 
   assign deny = (core_awake != '0) || (core_wake != '0) || i_dma_queue_nonempty || i_power_request;

@@ -106,6 +106,7 @@ module tb_ebp;
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_cluster_rst_n     (cluster_rst_n),
+      .i_core_rst_n        ({CORES{cluster_rst_n}}),
       .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
       .i_core_waiting      (wait_pending),

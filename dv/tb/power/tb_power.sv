@@ -49,6 +49,7 @@ module tb_power;
   // DUT
   logic rst_n;
   logic unit_rst_n;
+  logic [CORES-1:0] core_rst_n;
   logic [CORES-1:0] core_busy;
   logic [CORES-1:0] core_sleeping;
   logic [CORES-1:0] core_waiting;
@@ -97,6 +98,7 @@ module tb_power;
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_cluster_rst_n     (unit_rst_n),
+      .i_core_rst_n        (core_rst_n),
       .i_core_busy         (core_busy),
       .i_core_sleeping     (core_sleeping),
       .i_core_waiting      (core_waiting),
@@ -152,6 +154,7 @@ module tb_power;
   always_ff @(posedge clk) unit_rst_n_r <= cluster_rst_n_r;
 
   assign unit_rst_n = unit_rst_n_r && rst_n;
+  assign core_rst_n = {CORES{unit_rst_n_r}};
 
   // Test state
   int seed;
@@ -250,9 +253,12 @@ module tb_power;
 
   function automatic bit expect_deny();
     for (int core = 0; core < CORES; core++) begin
-      if (mode[core] == MODE_RUN || mode[core] == MODE_HALTED) return 1'b1;
-      if (mode[core] == MODE_IDLE && fetch_enable[core] && unit_rst_n) return 1'b1;
-      if (mode[core] == MODE_WAIT && rsp_valid_r[core]) return 1'b1;
+      // A core in its unit reset has not started, whatever it showed before
+      if (unit_rst_n) begin
+        if (mode[core] == MODE_RUN || mode[core] == MODE_HALTED) return 1'b1;
+        if (mode[core] == MODE_IDLE && fetch_enable[core]) return 1'b1;
+        if (mode[core] == MODE_WAIT && rsp_valid_r[core]) return 1'b1;
+      end
       if (event_level[core] || halt_level[core] || wait_cancel[core] || posted_err[core])
         return 1'b1;
     end
@@ -1007,6 +1013,18 @@ module tb_power;
     if (!all_enables(1'b1)) fail("ndmreset: clocks gated during the cluster reset");
     ndmreset = 1'b0;
     wait_cycles(4);
+
+    // A running core still shows its old state in the first cycle of its
+    // unit reset, but counts as not started
+    park_cores();
+    mode[1] = MODE_RUN;
+    ndmreset = 1'b1;
+    while (unit_rst_n) step();
+    request_stop();
+    expect_answer("request in the first cycle of an ndmreset, core running", ANSWER_ACCEPT);
+    ndmreset = 1'b0;
+    release_request();
+    wait_run();
   endtask
 
   // Random traffic with requests at random times and resets in mid-traffic
