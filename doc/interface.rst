@@ -2010,14 +2010,57 @@ holds the cluster reset in cycles 1 to 3 and the unit resets in cycles 2 to
 4, and the cores fetch from ``BOOT_ADDR`` from cycle 5 on. After a block
 reset that ends in cycle E, the cores fetch from cycle E+2 on.
 
-A Q-channel stop asserts the cluster reset two cycles after the cycle in
+A Q-channel stop asserts the cluster reset two cycles after the cycle D in
 which the cluster decides to accept (the drain is complete and no deny
-cause is present), and the unit resets one cycle after that. The unit
-resets are held for four cycles with the clocks running, the clocks are then
-gated, and ``QACCEPTn`` falls one cycle later. On the way out, with X the
-first cycle in which ``QREQn`` is high again, the clocks are enabled from
-X+1, ``QACCEPTn`` rises in X+2, the cluster reset is released in X+3 and
-the unit resets in X+4.
+cause is present), and the unit resets one cycle after that. From D+1 on,
+the power controller counts the cycles in which the unit resets are
+asserted, whatever asserted them, and starts the count again from zero
+after any cycle in which they are released. The clocks are gated in the
+cycle after the fourth cycle of an unbroken count, and ``QACCEPTn`` falls
+one cycle later. For a stop alone the counted cycles are D+3 to D+6, the
+clocks are gated in D+7 and ``QACCEPTn`` falls in D+8. On the way out,
+with X the first cycle in which ``QREQn`` is high again, the clocks are
+enabled from X+1, ``QACCEPTn`` rises in X+2, the cluster reset is released
+in X+3 and the unit resets in X+4.
+
+When an ``ndmreset`` already holds the unit resets in D+1, the count starts
+there and the stop can be accepted up to two cycles sooner than alone. The
+unit resets are still held for at least four cycles in a row with the
+clocks running before the gate, because the stop's own cluster reset
+follows from D+2 on. As an example, take the shortest ``ndmreset``, whose
+unit resets are asserted in E-1 to E+1, and a request with no deny cause
+whose ``QREQn`` falls in cycle F, so that D is F+1.
+
+.. list-table:: Stop requested during the shortest ``ndmreset``
+   :header-rows: 1
+
+   * - ``QREQn`` falls
+     - Decision D
+     - Counted cycles
+     - Clocks gated
+     - ``QACCEPTn`` falls
+   * - E-3
+     - E-2
+     - E-1 to E+2
+     - E+3
+     - E+4
+   * - E-2
+     - E-1
+     - E to E+3
+     - E+4
+     - E+5
+   * - E-1
+     - E
+     - E+3 to E+6
+     - E+7
+     - E+8
+
+For a fall in E-1 the unit resets are released in E+2, between the end of
+the ``ndmreset`` and the start of the stop, so the count of E+1 is lost and
+the stop takes as long as one alone. A core that was running before the
+``ndmreset`` is a deny cause for a fall in E-3 or E-2, which then gets
+``QDENY`` from F+1, but not for a fall in E-1, because its unit reset has
+started by then.
 
 ``i_rst_n`` must be held low for at least 16 cycles, as the port table
 says.
@@ -2186,8 +2229,8 @@ cycle ``QREQn`` falls (F) drives ``QDENY`` high from F+1. Otherwise the
 request is decided in F+1, so a core that wakes or leaves its unit reset
 in that cycle gives ``QDENY`` from F+2.
 
-On accept the unit resets are held for four cycles with the clocks
-running, the clocks are then gated, and ``QACCEPTn`` falls one cycle
+On accept the unit resets are held for at least four cycles with the
+clocks running, the clocks are then gated, and ``QACCEPTn`` falls one cycle
 later. When ``QREQn`` rises again, ``QACCEPTn`` rises two cycles later, the
 clocks are enabled at least two cycles before the unit resets are released,
 and each core whose ``FETCH_EN`` bit is set fetches from ``BOOT_ADDR``. The

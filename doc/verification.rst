@@ -1733,7 +1733,9 @@ Verilator (see Simulation counterparts below). Every proof runs in
        the clocks run before the reset is released. The cluster reset
        register and the unit reset register one cycle behind it are built
        as in the cluster, with ``ndmreset`` and the reset hold free, so
-       pulses of every length meet every state. On an exit the clocks run
+       pulses of every length meet every state. Each core's unit reset
+       register is assumed to be a copy of the unit register, and a core in
+       its unit reset is no deny cause. On an exit the clocks run
        from X+1, the cluster register is released in X+3 and the unit
        registers in X+4, unless ``ndmreset`` or the hold was up. Under the clock-gate
        rule, a unit's enable is low out of reset only while the unit is idle
@@ -1744,8 +1746,9 @@ Verilator (see Simulation counterparts below). Every proof runs in
      - 3 s
    * - ``formal-fm_power_qchannel_cover``
      - The same top reaches an accept, a release, a deny at once, a deny
-       during the drain, a deny at the drain limit, one core gated and every
-       other unit gated, so the assumptions leave each outcome open. The
+       during the drain, a deny at the drain limit, a request that falls
+       while a running core is in its unit reset and is not denied, one core
+       gated and every other unit gated, so the assumptions leave each outcome open. The
        drain limit is cut to 6 cycles here (see Limits).
      - cover, 24 cycles
      - 5 s
