@@ -601,16 +601,17 @@ prints one result line, for example
        high from the next cycle, and the one in E-1 is decided in E and
        must be accepted with QACCEPTn low from E+8. With every core asleep
        in ``qchannel`` after a block reset, each request is decided in the
-       cycle after its fall and must be accepted with QACCEPTn low from
-       E+6, E+7 and E+8. The stop's cluster reset then starts while the
-       one of the ``ndmreset`` is still held, right after it ends, or one
-       cycle after its release. The test counts the stop's four cycles of
-       unit reset from its own assertion, also where the ``ndmreset``
-       already holds the unit resets, since the Reset timing section makes
-       no exception for that case. After QREQn rises the cores must boot
-       ``tiles`` from ``BOOT_ADDR`` and run it to its end, and no AXI read
-       of the boot line may come before that boot (E+2 after a deny, X+4
-       after an accept).
+       cycle after its fall and accepted. The test derives the cycle of
+       QACCEPTn from the stop count of the Reset timing section, which
+       takes in the unit reset cycles of the ``ndmreset`` from D+1 and
+       starts again after a release, so the falls in E-3, E-2 and E-1 must
+       give QACCEPTn low from E+4, E+5 and E+8. After QREQn rises the cores
+       must boot ``tiles`` from ``BOOT_ADDR`` and run it to its end, and no
+       AXI read of the boot line may come before that boot (E+2 after a
+       deny, X+4 after an accept). After an accept, every AXI burst whose
+       address handshake falls from E+2 to X must get its response. This
+       covers the fall in E-1, where the cores and the instruction cache
+       are out of reset in E+2 between the ``ndmreset`` and the stop.
      - DR-10
    * - ``mesh_drain``
      - both

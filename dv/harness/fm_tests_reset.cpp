@@ -26,12 +26,20 @@ constexpr unsigned kBootDenyDecided = 2;
 constexpr unsigned kBootStopAccepted = 9;
 
 // Q-channel answer. A deny cause in the cycle of the fall raises QDENY in
-// the next cycle. Without one the request is decided a cycle later, and the
-// answer follows the decision by these counts.
+// the next cycle. Without one the request is decided a cycle later, and a
+// deny follows the decision by one cycle.
 constexpr unsigned kDenyAtOnce = 1;
 constexpr unsigned kRequestDecided = 1;
 constexpr unsigned kDecidedDeny = 1;
-constexpr unsigned kDecidedAccept = 8;
+
+// Stop count. From D+1 the power controller counts the cycles with the unit
+// resets asserted by anything, and starts again after a release. The stop's
+// own unit resets are asserted from D+3. The clocks are gated after the
+// fourth counted cycle in a row and QACCEPTn falls a cycle after that.
+constexpr unsigned kCountFrom = 1;
+constexpr unsigned kStopUnitReset = 3;
+constexpr unsigned kCountedCycles = 4;
+constexpr unsigned kCountToAccept = 2;
 
 // First cycle out of the unit resets
 constexpr unsigned kNdmresetBoot = kNdmresetRelease + 1;
@@ -514,11 +522,29 @@ struct Answer {
   uint64_t cycle;
 };
 
-Answer expected_answer(uint64_t request, uint64_t boot, uint64_t running_until = 0) {
+// Unit resets already asserted by something else, such as an ndmreset, in
+// cycles `from` to `to`
+struct Hold {
+  uint64_t from = 1;
+  uint64_t to = 0;
+  bool covers(uint64_t cycle) const { return from <= cycle && cycle <= to; }
+};
+
+// QACCEPTn of a stop decided in `decided`
+uint64_t accept_cycle(uint64_t decided, const Hold &hold) {
+  unsigned count = 0;
+  for (uint64_t cycle = decided + kCountFrom;; ++cycle) {
+    const bool asserted = cycle >= decided + kStopUnitReset || hold.covers(cycle);
+    count = asserted ? count + 1 : 0;
+    if (count == kCountedCycles) return cycle + kCountToAccept;
+  }
+}
+
+Answer expected_answer(uint64_t request, uint64_t boot, uint64_t running_until = 0, const Hold &hold = Hold()) {
   const auto awake = [&](uint64_t cycle) { return cycle < running_until || cycle >= boot; };
   if (awake(request)) return {QState::kDenied, request + kDenyAtOnce};
   const uint64_t decided = request + kRequestDecided;
-  if (!awake(decided)) return {QState::kStopped, decided + kDecidedAccept};
+  if (!awake(decided)) return {QState::kStopped, accept_cycle(decided, hold)};
   return {QState::kDenied, decided + kDecidedDeny};
 }
 
@@ -536,8 +562,8 @@ std::string answer_text(QState state, const char *origin, uint64_t base, uint64_
 // Waits for the answer of cluster 0 and returns it. A kind or first cycle
 // other than the expected one is described in `mismatch`.
 Answer await_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base,
-                    uint64_t running_until, std::string &mismatch) {
-  const Answer expected = expected_answer(request, boot, running_until);
+                    uint64_t running_until, const Hold &hold, std::string &mismatch) {
+  const Answer expected = expected_answer(request, boot, running_until, hold);
   const QState state = qchannel_answer(sim, 0, 20000);
   const uint64_t cycle = sim.qchannel.last_change(0);
   if (state != expected.state || cycle != expected.cycle) {
@@ -551,7 +577,7 @@ Answer await_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origi
 // Waits for the answer of cluster 0 and checks its kind and first cycle
 Answer check_answer(Sim &sim, uint64_t request, uint64_t boot, const char *origin, uint64_t base) {
   std::string mismatch;
-  const Answer answer = await_answer(sim, request, boot, origin, base, 0, mismatch);
+  const Answer answer = await_answer(sim, request, boot, origin, base, 0, Hold(), mismatch);
   if (!mismatch.empty()) throw TestFailure(mismatch);
   return answer;
 }
@@ -665,6 +691,26 @@ void check_boot_fetch(Sim &sim, uint32_t entry, uint64_t from, uint64_t boot, co
   if (!reads) throw TestFailure(format("no read of the boot line after the stop requested in %s", request.c_str()));
 }
 
+// AXI bursts with their address handshake in cycles `from` to `to` - 1.
+// Fails if one of them never got its response.
+unsigned bursts_between(Sim &sim, uint64_t from, uint64_t to, const std::string &request) {
+  unsigned bursts = 0;
+  const auto count = [&](const char *kind, uint64_t cycle, uint32_t address, uint64_t done) {
+    if (cycle < from || cycle >= to) return;
+    if (!done) {
+      throw TestFailure(format("the AXI %s of 0x%08x in cycle %llu, during the stop requested in %s, never got its "
+                               "response",
+                               kind, address, cycle_count(cycle), request.c_str()));
+    }
+    ++bursts;
+  };
+  for (const AxiDram::ReadRecord &read : sim.dram.reads_since_reset()) count("read", read.cycle, read.address, read.done);
+  for (const AxiDram::WriteRecord &write : sim.dram.writes_since_reset()) {
+    count("write", write.cycle, write.address, write.done);
+  }
+  return bursts;
+}
+
 // The cores of cluster 0 run `qchannel` until every one sleeps
 void put_to_sleep(Sim &sim, const Options &options) {
   ProgramRun sleeper(sim, program_path(options, "top/qchannel"), false);
@@ -686,16 +732,18 @@ void put_to_sleep(Sim &sim, const Options &options) {
 
 // QREQn of cluster 0 falls in cycle 0, 1 or 2 of the shortest ndmreset,
 // which are E-3 to E-1. With core 0 spinning at the end of `tiles`, the
-// cores count as awake until their unit reset starts in cycle 2, so the
-// first two are denied at once and the last is decided in E and accepted.
-// With every core asleep in `qchannel` each is decided a cycle after the
-// fall and accepted, and the stop's cluster reset starts while the one of
-// the ndmreset is held, right after it, or one cycle after its release.
-// We expect QACCEPTn eight cycles after the decision in every case, also
-// where the ndmreset already holds the unit resets, because the Reset
-// timing section gives the stop's cycles with no exception for it. The
-// cores then boot `tiles` from BOOT_ADDR, in E+2 after a deny and in X+4
-// after an accept, and nothing may fetch the boot line before that.
+// cores count as awake until their unit reset starts in E-1, so the first
+// two are denied at once and the last is decided in E and accepted. With
+// every core asleep in `qchannel` each is decided a cycle after the fall
+// and accepted. The stop's count takes in the unit reset cycles of the
+// ndmreset from D+1, so QACCEPTn falls in E+4 and E+5 for the first two.
+// For the fall in E-1 the unit resets are released in E+2 and the count
+// starts again, which gives E+8.
+// The cores then boot `tiles` from BOOT_ADDR, in E+2 after a deny and in
+// X+4 after an accept, and nothing may fetch the boot line before that.
+// After an accept every AXI burst from E+2 to X must also get its
+// response, since the cores are briefly out of reset in E+2 for the fall
+// in E-1.
 std::string test_reset_qchannel_in_ndmreset(Sim &sim, const Options &options) {
   start(sim, 6000000);
   Debugger debugger(sim);
@@ -727,12 +775,16 @@ std::string test_reset_qchannel_in_ndmreset(Sim &sim, const Options &options) {
       const uint64_t end = request_in_ndmreset(sim, fall);
       const std::string request = cycle_name("E", end, first + fall);
       const uint64_t running_until = asleep ? 0 : first + kNdmresetUnitReset;
+      const Hold hold{first + kNdmresetUnitReset, end + kNdmresetRelease};
       std::string mismatch;
-      const Answer answer = await_answer(sim, first + fall, end + kNdmresetBoot, "E", end, running_until, mismatch);
+      const Answer answer =
+          await_answer(sim, first + fall, end + kNdmresetBoot, "E", end, running_until, hold, mismatch);
       if (!mismatch.empty()) mismatches += format("%s%s %s", mismatches.empty() ? "" : "; ", variant, mismatch.c_str());
       uint64_t boot = end + kNdmresetBoot;
+      uint64_t exit = 0;
       if (answer.state == QState::kStopped) {
-        boot = exit_after(sim) + kExitBoot;
+        exit = exit_after(sim);
+        boot = exit + kExitBoot;
       } else {
         qchannel_release(sim, 0);
       }
@@ -740,6 +792,10 @@ std::string test_reset_qchannel_in_ndmreset(Sim &sim, const Options &options) {
       check_boot_fetch(sim, entry, first, boot, request);
       answers += format("%s%s %s: %s", answers.empty() ? "" : ", ", variant, request.c_str(),
                         answer_text(answer.state, "E", end, answer.cycle).c_str());
+      if (exit) {
+        const unsigned bursts = bursts_between(sim, end + kNdmresetBoot, exit, request);
+        answers += format(" (%u AXI bursts from E+%u to X)", bursts, kNdmresetBoot);
+      }
     }
   }
   if (!mismatches.empty()) throw TestFailure(format("%s (seen: %s)", mismatches.c_str(), answers.c_str()));
