@@ -83,7 +83,7 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 38 large-build runs of
+To keep `make ci` within an hour on two cores, 39 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
@@ -92,7 +92,8 @@ counters of one hart, the block reset, the serial store path and
 `qchannel_barrier_dma`), which `make ci` still runs on the small build,
 and the random programs, which exercise one hart at a time and run on the
 small build in `make ci`. The last run of `make test-top-release` passed all 147
-tests on seed 1, built without coverage. The four mutants that only
+tests on seed 1, built without coverage, before the four `reset_qchannel_`
+tests were added; they have not run on the large build. The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
 left to `make mutants-release`, whose last run killed all four.
 
@@ -314,7 +315,7 @@ top-level tests and missed coverage checks are listed in
 - `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 38
+  as the run-time section of the verification document shows. 39
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
