@@ -2410,9 +2410,10 @@ pipe valid of the lane, passes. Each bench was shown to fail on a copy of
 its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
-default parameters (the large build). Of the routed netlists, only those of
-the event unit and the host registers were there to check, and the others
-are marked not run.
+default parameters (the large build). Of the routed netlists, those of the
+event unit, the host registers, the network interface, the NLU, the
+sequencer and the shared-memory bank were there to check and pass, and the
+others are marked not run.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -2448,7 +2449,7 @@ are marked not run.
    * - ``fm_ni``
      - 23,909
      - pass, 4 s
-     - not run
+     - pass, 5 s
    * - ``fm_apb_regs``
      - 2,064
      - pass, 1 s
@@ -2460,11 +2461,11 @@ are marked not run.
    * - ``fm_nlu``
      - 11,395
      - pass, 2 s
-     - not run
+     - pass, 1 s
    * - ``fm_vseq``
      - 14,541
      - pass, 2 s
-     - not run
+     - pass, 2 s
    * - ``fm_vlsu``
      - 49,468
      - pass, 7 s
@@ -2472,7 +2473,7 @@ are marked not run.
    * - ``fm_tcdm_bank``
      - 2,956 and 4 macros
      - pass, 1 s
-     - not run
+     - pass, 1 s
 
 The small build synthesizes to 1,530,242 cells (2.8e5 um²) in 1 h 55 min,
 77% of it in ABC, with a peak of 1.5 GB. Icarus could not elaborate that
