@@ -135,12 +135,13 @@ list in the README repeats every row that is not yet covered.
        releases the cluster register in X+3 and the unit registers in
        X+4); top ``reset_skew`` (a hart reads as unavailable in X+3 and
        halts from X+5); top ``reset_qchannel_boot``,
-       ``reset_qchannel_ndmreset`` and ``reset_qchannel_exit`` (a request
-       as the cores leave a block reset, an ndmreset or a stop is answered
-       in the cycle the Q-channel rules give)
+       ``reset_qchannel_ndmreset``, ``reset_qchannel_exit`` and
+       ``reset_qchannel_in_ndmreset`` (a request as the cores leave a block
+       reset, an ndmreset or a stop, or inside the shortest ndmreset, is
+       answered in the cycle the Q-channel and reset timing rules give)
      - passes (top ``qchannel_stop`` with the cluster gates active,
        ``reset_skew`` on both builds, ``make test-power`` and the proof;
-       the three Q-channel reset tests on the small build, seeds 1 to 5)
+       the four Q-channel reset tests on the small build, seeds 1 to 5)
    * - DR-11
      - The strided range check in one stage needs a 16x16 multiply and a
        32-bit compare in 2.5 ns.
