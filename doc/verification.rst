@@ -2233,7 +2233,14 @@ after clock tree synthesis and after global routing.
      - +69.4 ps, +8.0 ps
      - 176.5 to 228.8 ps, 95.9 to 126.8 ps
      - passes with a 20 ps hold margin, 10 hold buffers (9 min, 3.8 GB); the first run, with the 5 ps margin, ended at -0.5 ps fast-corner hold from a write-data register into a macro's write-data pin
-   * - ``fm_dma``, ``fm_core``, ``fm_icache``, ``fm_vlane``, ``fm_vlsu``
+   * - ``fm_dma``
+     - 44,182 and 4 macros
+     - 7,399 um²
+     - +121.7 ps, +1111.9 ps
+     - +59.0 ps, +34.7 ps
+     - 240.2 to 299.8 ps, 151.4 to 183.7 ps
+     - passes, no DRC violation, no hold buffer (47 min on five threads, 15.4 GB)
+   * - ``fm_core``, ``fm_icache``, ``fm_vlane``, ``fm_vlsu``
      -
      -
      -
@@ -2411,8 +2418,8 @@ its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
 default parameters (the large build). Of the routed netlists, those of the
-event unit, the host registers, the network interface, the NLU, the
-sequencer and the shared-memory bank were there to check and pass, and the
+DMA, the event unit, the host registers, the network interface, the NLU,
+the sequencer and the shared-memory bank were there to check and pass, and the
 others are marked not run.
 
 .. list-table:: Reset check of each unit
@@ -2429,7 +2436,7 @@ others are marked not run.
    * - ``fm_dma``
      - 45,863 and 4 macros
      - pass, 7 s
-     - not run
+     - pass, 6 s
    * - ``fm_core``
      - 45,933
      - pass, 7 s
