@@ -2193,11 +2193,11 @@ after clock tree synthesis and after global routing.
      - passes, no DRC violation, no hold buffer
    * - ``fm_router``
      - 30,298 before placement
-     - 7,565 um²
-     - +683.7 ps at global route
-     - +31.7 ps at global route, fast corner
-     - up to 517 ps after clock tree synthesis
-     - 2 hold buffers; detailed routing stopped by hand after 2 h 31 min, 6,253 violations after its second pass
+     - 7,094 um² (second attempt), 7,565 um² (first)
+     - +675.4 ps at global route (second), +683.7 ps (first)
+     - +19.5 ps at global route (second), +31.7 ps, fast corner (first)
+     - up to 517 ps after clock tree synthesis (first)
+     - missed after two attempts: 2 hold buffers in each; detailed routing of the first stopped by hand after 2 h 31 min with 6,253 violations after its second pass, of the second with 22,265 after its first pass (24,310 in the first attempt)
    * - ``fm_memtile``
      - 42,417 and 68 macros before placement
      - 225,522 um², 217,890 of them macros
@@ -2270,8 +2270,14 @@ We compared settings on the router's own netlist and floorplan, from global
 placement through clock tree synthesis and a global route without pin
 access. Densities are the cell area over 5.4 um bins. The flow itself, run
 with the new setting up to clock tree synthesis, gave the same figures and 2
-hold buffers. Detailed routing was not run on any of them, so the time it
-now takes is not known.
+hold buffers. The second layout of the router then ran with that setting.
+Clock tree synthesis added 2 hold buffers, global routing gave setup
++675.4 ps and hold +19.5 ps on 7,094 um², and the first pass of detailed
+routing left 22,265 violations after 30 minutes on five threads (15.7 GB),
+against 24,310 in the first layout. It was stopped by hand in its second
+pass. Removing the stacked clock buffers therefore hardly changed the
+detailed router's work, and the multiplexers' pins remain the likely
+cause.
 
 .. list-table::
    :header-rows: 1

@@ -151,7 +151,7 @@ those of the specification.
 | `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 177,163 cells and 72 macros flat beside four cluster models of the run above, worst -179.8 ps slow corner, the cluster's own path from `i_rst_n`; data paths +683.9 ps; +934.5 ps fast corner, missed | `make synth SYN_TOP=fm_top` |
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
-| `fm_router` layout | same | not completed, first attempt: through clock tree synthesis (2 hold buffers) and global routing, setup +683.7 ps at the slow corner and hold +31.7 ps at the fast corner on global-route parasitics, 7,565 um2; detailed routing stopped by hand after 2 h 31 min in its third pass, with 24,310 and then 6,253 violations after the first two and a peak of 17.3 GB on five threads. The settings of the second attempt (density 0.53, one site of padding, BUFx8 clock buffers) are in `mk/syn.mk`; it has not run | `make pnr PNR_TOP=fm_router` |
+| `fm_router` layout | same | missed after two attempts: neither detailed route finished. Best figures, second attempt (density 0.53, one site of padding, BUFx8 clock buffers): 2 hold buffers at clock tree synthesis, setup +675.4 ps and hold +19.5 ps on global-route parasitics, 7,094 um2, 22,265 violations after the first pass of detailed routing (30 min on five threads, 15.7 GB; the first attempt had 24,310, then 6,253 after its second pass, and was stopped after 2 h 31 min) | `make pnr PNR_TOP=fm_router` |
 | `fm_memtile` layout | same | not completed, first attempt: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's. The second attempt (upper tiers turned, macro clock pins grouped by facing pair, 20 ps hold margin) has not run | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
 | `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
@@ -256,15 +256,19 @@ top-level tests and missed coverage checks are listed in
 - Of the units and parts that `make pnr` lays out, seven have been taken to
   the end and pass: the DMA, the event unit, the host registers, the
   network interface, the lane's NLU, the vector sequencer and the
-  shared-memory bank. The router's first layout got through global routing with no
-  negative slack, but its detailed routing was stopped after 2 h 31 min
-  with about 6,000 violations open. Its 80 gated buffer entries each had a
-  clock tree of BUFx24 buffers across the core, 13% of the cell area, on
-  top of the switch multiplexers' dense pins. The memory tile's first
-  layout made 1,601 hold buffers at clock tree synthesis, because its macro
+  shared-memory bank. The router misses after two attempts. Both got
+  through global routing with no negative slack, but neither detailed route
+  finished: the first was stopped after 2 h 31 min with about 6,000
+  violations open, and the second, with sparser placement and a clock tree
+  of BUFx8 buffers instead of a BUFx24 tree per gated buffer entry, still
+  left 22,265 after its first pass (24,310 before). So the clock tree was
+  not the main cause. The likely one is the pin density of the switch
+  multiplexers on M1 and M2, and a lower utilization or a different split
+  of the router has not been tried. The memory tile's first layout made 1,601 hold buffers at clock tree synthesis, because its macro
   clock pins got a tree of their own up to 400 ps off the flops', and its
-  detailed routing was stopped by hand. The settings for the second
-  attempt of each are in `mk/syn.mk`, measured only up to global routing.
+  detailed routing was stopped by hand. The settings for its second
+  attempt are in `mk/syn.mk`, measured only up to global routing, and that
+  attempt has not run.
   `fm_core`, `fm_icache` and the parts `fm_vlane` and `fm_vlsu` have not
   been laid out. The instruction cache (70,512 cells before
   placement) and one lane (65,820) are larger than the size at which units
