@@ -2253,7 +2253,7 @@ M5 17.6%, M6 4.3% and M7 1.1% of the derated tracks), yet the first pass of
 detailed routing left 24,310 violations. That is 690 per thousand instances,
 against about 230 for the event unit and 210 for the network interface. Two
 thirds of them were on M2, most of these end-of-line keep-out (10,722), and
-the rest mainly spacing on M1 and M3. We traced most of the excess to the
+the rest mainly spacing on M1 and M3. We first suspected the
 clock tree. Each of the 80 buffer entries has its own clock gate, and the
 placer spreads the 134 flops of an entry over the whole core, bit by bit
 beside the switch multiplexers. Clock tree synthesis then builds an H-tree
