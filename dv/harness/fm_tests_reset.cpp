@@ -610,6 +610,14 @@ uint64_t exit_after(Sim &sim) {
   return exit;
 }
 
+// Raises QREQn of cluster 0 again after its answer. Returns X after an
+// accept and 0 after a deny.
+uint64_t release_after(Sim &sim, const Answer &answer) {
+  if (answer.state == QState::kStopped) return exit_after(sim);
+  qchannel_release(sim, 0);
+  return 0;
+}
+
 void expect_tiles(ProgramRun &run, const std::string &request) {
   const uint32_t code = run.finish(600000);
   if (code != 0) throw TestFailure(format("the program ended with code %u after the stop requested in %s", code,
@@ -633,11 +641,7 @@ std::string test_reset_qchannel_ndmreset(Sim &sim, const Options &options) {
     ProgramRun run(sim, program_path(options, "top/tiles"), false);
     const uint64_t end = ndmreset_then_request(sim, late);
     const Answer answer = check_answer(sim, end + late, end + kNdmresetBoot, "E", end);
-    if (answer.state == QState::kStopped) {
-      exit_after(sim);
-    } else {
-      qchannel_release(sim, 0);
-    }
+    release_after(sim, answer);
     expect_tiles(run, cycle_name("E", end, end + late));
     answers += format("%s%s: %s", answers.empty() ? "" : ", ", cycle_name("E", end, end + late).c_str(),
                       answer_text(answer.state, "E", end, answer.cycle).c_str());
@@ -780,14 +784,8 @@ std::string test_reset_qchannel_in_ndmreset(Sim &sim, const Options &options) {
       const Answer answer =
           await_answer(sim, first + fall, end + kNdmresetBoot, "E", end, running_until, hold, mismatch);
       if (!mismatch.empty()) mismatches += format("%s%s %s", mismatches.empty() ? "" : "; ", variant, mismatch.c_str());
-      uint64_t boot = end + kNdmresetBoot;
-      uint64_t exit = 0;
-      if (answer.state == QState::kStopped) {
-        exit = exit_after(sim);
-        boot = exit + kExitBoot;
-      } else {
-        qchannel_release(sim, 0);
-      }
+      const uint64_t exit = release_after(sim, answer);
+      const uint64_t boot = exit ? exit + kExitBoot : end + kNdmresetBoot;
       expect_tiles(run, request);
       check_boot_fetch(sim, entry, first, boot, request);
       answers += format("%s%s %s: %s", answers.empty() ? "" : ", ", variant, request.c_str(),
