@@ -81,6 +81,7 @@ syn_memory_bits = $(or $(SYN_MEMORY_MAX_BITS),$(syn_memory_bits_$(1)),4096)
 syn_hierarchical = $(or $(SYN_HIERARCHICAL),$(syn_hierarchical_$(1)),0)
 syn_utilization = $(or $(SYN_UTILIZATION),$(syn_utilization_$(1)),40)
 syn_density = $(or $(SYN_DENSITY),$(syn_density_$(1)),0.60)
+syn_hold_margin = $(or $(SYN_HOLD_MARGIN),$(syn_hold_margin_$(1)),5)
 syn_floorplan = $(if $(syn_floorplan_$(1)),$(CURDIR)/$(syn_floorplan_$(1)))
 syn_variant = $(if $(strip $(1)),$(subst $(space),_,$(strip $(1))),base)$(if $(2),_rtl)
 syn_blocks = $(if $(2),,$(syn_blocks_$(1)))
@@ -102,7 +103,7 @@ syn_orfs = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL TMPDIR=/tmp TERM=xterm \
 	FM_SYN_CELL_PAD="$(syn_cell_pad_$(1))" FM_SYN_CTS_ARGS="$(syn_cts_args_$(1))" \
 	FM_SYN_DIE_AREA="$(syn_die_area_$(1))" FM_SYN_CORE_AREA="$(syn_core_area_$(1))" \
 	FM_SYN_FLOORPLAN="$(call syn_floorplan,$(1))" \
-	FM_SYN_HOLD_MARGIN=$(or $(SYN_HOLD_MARGIN),$(syn_hold_margin_$(1)),5) \
+	FM_SYN_HOLD_MARGIN=$(call syn_hold_margin,$(1)) \
 	FM_SYN_UNITS="$(syn_units_$(1))" \
 	FM_SYN_MEMORY_MAX_BITS=$(call syn_memory_bits,$(1)) FM_SYN_HIERARCHICAL=$(call syn_hierarchical,$(1)) \
 	FM_SYN_BLOCKS="$(call syn_blocks,$(1),$(3))" \
