@@ -298,11 +298,6 @@ top-level tests and missed coverage checks are listed in
 - The shared-memory proofs keep three ports and two banks.
 - Mutant `M18` is waived as equivalent with a written reason but without a
   proof.
-- A third vector memory instruction starts only 9 cycles after the last
-  request of the one two ahead of it, so a run of short loads leaves 6-cycle
-  holes (gaps 0 and 6 for three LMUL 1 loads). A masked instruction that
-  holds a batch in stage 2 while another masked one starts (design review
-  R-17) has no directed test, only the assertion `p_masked_start_idle`.
 - `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
