@@ -145,7 +145,11 @@ the DRAM controller may complete them in any order. ``SLVERR`` and
      - Q-channel QDENY.
    * - ``o_qactive``
      - out
-     - Q-channel QACTIVE.
+     - Q-channel QACTIVE. It is high while the cluster's ``POWER_REQ`` bit
+       is set, while its ``DOORBELL`` register is nonzero, and while a mesh
+       request waits at its network interface during a cluster reset
+       (after a Q-channel accept, for example). It is registered and
+       follows these causes one cycle later.
    * - ``o_irq``
      - out
      - Level interrupt, high while ``IRQ_STATUS & IRQ_MASK`` of the cluster
