@@ -380,7 +380,10 @@ request stays asserted until a write clears it. A hart that leaves reset with
 its halt request asserted halts before its first fetch, with ``dpc`` equal to
 ``BOOT_ADDR``. A halt request to an unavailable hart therefore takes effect
 when its cluster leaves reset. This gives a halt-on-reset sequence: set
-``haltreq``, set and clear ``ndmreset``, then wait for ``allhalted``.
+``haltreq``, set and clear ``ndmreset`` with ``haltreq`` still set in both
+writes, then wait for ``allhalted``. Every ``dmcontrol`` write with
+``dmactive`` set copies its ``haltreq`` bit into the halt request of the
+selected hart, so a write with the bit clear drops the request.
 
 A hart halts only after every vector instruction older than the one at
 ``dpc`` has finished, so their register writes and stores are done when
