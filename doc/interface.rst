@@ -566,6 +566,9 @@ Event and barrier unit (``0x1F00_0000``)
    * - 11
      - A posted store of this core failed.
 
+An event that arrives in the same cycle as a write that clears its
+``EVT_STATUS`` bit leaves the bit set.
+
 Reads of write-only registers return zero and writes to read-only
 registers are ignored. Only an unmapped offset is answered with an error.
 
