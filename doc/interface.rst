@@ -960,7 +960,7 @@ OP-V.
    * - 24:20
      - ``vs2``
    * - 19:15
-     - ``vs1`` or ``rs1``
+     - ``vs1`` or ``rs1``, zero for the unary instructions
    * - 14:12
      - ``funct3``: ``000`` for ``.vv``, ``100`` for ``.vx``, ``010`` for
        unary
