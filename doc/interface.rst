@@ -1882,20 +1882,28 @@ Protocol rules
 
 The mesh protocol and the shared-memory bank pipeline were model-checked
 before their RTL was written. The rules below came out of that work, and
-the RTL follows them.
+the RTL follows them. In M-1 and M-2 the RTL holds the cluster reset longer
+than the model does, as those rules say.
 
 Network interface
 ~~~~~~~~~~~~~~~~~
 
-M-1. The NI keeps a count of outstanding requests for each epoch value. The
-counts are outside the cluster reset. A request increments the count of its
-epoch when its head flit is sent, and the count is decremented when the head of
-its response arrives, whether the response is delivered or absorbed.
+M-1. The NI keeps a count of outstanding requests for each epoch. The counts
+are outside the cluster reset. A request increments the count of its epoch when
+its head flit is sent, and the count is decremented when its response has
+arrived whole (the one flit of a single-flit response, the tail of a burst
+response), whether the response is delivered or absorbed. The model decrements
+at the head, and decrementing at the tail only makes the hold of M-2 longer.
 
-M-2. The epoch bit flips when the cluster reset is asserted. After the reset
-request ends, the NI keeps the cluster in reset while the count of the current
-epoch is nonzero. Releasing it earlier lets a response from two resets ago match
-a new request (see the design review, R-3).
+M-2. The epoch bit flips when the cluster reset is asserted, and the count of
+the old epoch is then kept apart from the count of the new one. After the reset
+request ends, the NI keeps the cluster in reset while the count of the old
+epoch is nonzero, so every response to a request made before the reset has
+arrived. The model needs less. It holds the reset only while requests of the
+new epoch value, made two resets ago, are outstanding, because releasing it
+earlier lets such a response match a new request (see the design review, R-3).
+The longer hold of the RTL covers this, because the previous reset was held
+until every request with that epoch value had its response.
 
 M-3. A response whose epoch differs from the current one, or that arrives while
 the cluster is in reset, is absorbed whole by the NI, including its data flits.
