@@ -2336,8 +2336,11 @@ instruction within 8 cycles of the arrival.
 The Q-channel follows the AMBA low-power interface. When ``QREQn`` falls
 the cluster answers with ``QDENY`` at once if any core is awake or halted
 in debug, a core has a wake cause pending, the DMA has a queued
-descriptor, or ``POWER_REQ`` is set. A core in WFI, with a pending wait
-load, or not started counts as asleep. Otherwise the cluster waits until
+descriptor, or ``POWER_REQ`` is set. A core in WFI or with a pending wait
+load counts as asleep, and so does a core that has not started and has its
+``FETCH_EN`` bit clear. A core that is out of its unit reset with its
+``FETCH_EN`` bit set but has not started yet counts as awake, because it is
+about to boot. Otherwise the cluster waits until
 the DMA, the network interface (both sides, both networks), every
 outstanding load, remote access and cache refill, and every vector queue,
 pipe and load-store unit of the cluster have drained, then asserts the
