@@ -16,17 +16,20 @@ runs on one 400 MHz clock.
                    |                                     |
            +-------+--------+                            |
            | fm_apb_regs    |                            |
+           | fm_debug       |                            |
            +-------+--------+                            |
                    |                                     |
-     AXI4 <-- [fm_memtile: NI, L2, AXI bridge] --W-- R(0,0) ---- R(1,0)
+     AXI4 <-- [fm_memtile: L2, AXI bridge] ----W---- R(0,0) ---- R(1,0)
                                                       |  cluster 0  |  cluster 1
                                                     R(0,1) ---- R(1,1)
                                                        cluster 2     cluster 3
 
-     fm_cluster = 4 x (fm_core + fm_vector: sequencer, 4 x (lane + NLU), VLSU)
+     fm_cluster = 4 x (fm_core + fm_cluster_demux
+                     + fm_vector: sequencer, 4 x (lane + NLU), VLSU)
                 + fm_tcdm (32 banks, round-robin crossbar)
                 + fm_icache (8 KiB two-way, four-line L0 per core)
-                + fm_dma + fm_ebp (events, barriers, power) + fm_ni
+                + fm_dma + fm_cluster_periph + fm_ni
+                + fm_ebp (events, barriers) + fm_power (clock enables, Q-channel)
 
 The interface specification gives what software and the SoC see. This
 document explains how the pieces work inside, for a colleague who will
@@ -57,8 +60,9 @@ for its completion event.
 The event, barrier and power unit (EBP) is where cores sleep. A core waits
 by loading from ``EVT_WAIT``, and the load simply is not answered until an
 event it has enabled arrives. In the meantime the core's clock is gated.
-The EBP also owns the clock enables of the other units and the cluster's
-Q-channel.
+The power controller (``fm_power``) beside the EBP owns the clock enables
+of the other units and the cluster's Q-channel handshake, and the EBP
+drives QACTIVE.
 
 Scalar core
 -----------
@@ -69,23 +73,33 @@ modes and four PMP regions. It also checks every vector instruction for
 legality and hands the legal ones to the vector unit through a four-entry
 queue at write-back.
 
-The pipeline is split over a few files. ``fm_core`` holds decode, the
-pipeline registers, the run state and the CSR unit, and it instantiates one
-module per remaining stage.
+The pipeline is split over a few files. ``fm_core`` holds the decode stage,
+the pipeline registers and the run state. It instantiates the decoders, the
+branch history table, the register file, the CSR unit and one module per
+remaining stage.
 
 .. list-table:: Core files
    :header-rows: 1
 
    * - Module
      - Contents
+   * - ``fm_core_expand``, ``fm_core_decode``, ``fm_core_vdecode``
+     - Compressed expansion, scalar decode, vector legality
+   * - ``fm_core_bht``
+     - Branch history table
+   * - ``fm_core_regfile``
+     - Integer registers, a write-back port and a load-return port
    * - ``fm_core_fetch``
      - Fetch buffer, compressed realignment, fetch protection checks
+       (``fm_core_pmp``)
    * - ``fm_core_hazard``
      - Decode-stage operand bypass and interlocks
    * - ``fm_core_execute``
-     - ALU, branch resolution, multiplier and divider, vset, vector ranges
+     - ALU (``fm_core_alu``), branch resolution, multiplier
+       (``fm_core_mul``) and divider (``fm_core_div``), vset, vector ranges
    * - ``fm_core_memory``
-     - Issue rules, vector range table, LSU with its request queue, parked
+     - Issue rules, vector range table (``fm_core_vorder``), LSU with its
+       request queue (``fm_core_lsu``, with its own ``fm_core_pmp``), parked
        blocking responses
    * - ``fm_core_writeback``
      - Retirement, traps, debug entry, vector issue queue
@@ -562,7 +576,7 @@ for a full queue. Bursts of a later descriptor may run before an earlier
 descriptor completes, so software must wait for a completion before it
 pushes a descriptor that reads what the earlier one writes.
 
-.. list-table:: Measured throughput (unit testbench, 200-cycle network latency)
+.. list-table:: Measured throughput (``make test-dma``, 200-cycle network latency)
    :header-rows: 1
 
    * - Transfer
@@ -767,16 +781,17 @@ reset. ``o_valid`` is held low during reset. Results have no upper bits: a
 Shared memory and NLU timing
 ----------------------------
 
-We have only a quick pre-placement estimate so far: Yosys and ABC mapping to
-the ASAP7 RVT cells, OpenSTA at the slow corner with a 2.5 ns clock, no wire
-load, no buffering or sizing, and 0.5 ns input and output delays on the
-shared-memory ports. The shared memory's long paths run from a request
-through the bank arbiter, either back to ``o_req_ready`` or through the
-request mux into the access stage. Their logic is about 15 gates deep, but
-in these runs the unbuffered grant bits, each driving the 53-bit request mux,
-add 0.6 to 0.8 ns, which buffering in the real flow must recover. The access
-stage loads on every bank clock for the same reason (see the comment in
-``fm_tcdm_bank``).
+Our first estimate of these two units, in the table below, was a quick one:
+Yosys and ABC mapping to the ASAP7 RVT cells, OpenSTA at the slow corner with
+a 2.5 ns clock, no wire load, no buffering or sizing, and 0.5 ns input and
+output delays on the shared-memory ports. ``make synth SYN_TOP=fm_tcdm`` has
+since timed the large build without negative slack. The shared memory's long
+paths run from a request through the bank arbiter, either back to
+``o_req_ready`` or through the request mux into the access stage. Their logic
+is about 15 gates deep, but in these runs the unbuffered grant bits, each
+driving the 53-bit request mux, add 0.6 to 0.8 ns, which buffering in the real
+flow must recover. The access stage loads on every bank clock for the same
+reason (see the comment in ``fm_tcdm_bank``).
 
 .. list-table:: Pre-placement timing estimate
    :header-rows: 1
@@ -1090,8 +1105,9 @@ kernel puts only reductions and memory instructions beside its NLU passes.
 
 Bank grants and W1 bookings are made by ``fm_vbank_arbiter`` next to the
 scoreboard, and its stall joins the scoreboard hazard of each pipe. The
-lane asserts that no port has two users in a cycle (``p_one_w1_writer``)
-and that the pipes never write the same bit in one cycle.
+lane asserts that W1 of a bank has at most one writer in a cycle
+(``p_one_w1_writer``) and that the pipes never write the same bit in one
+cycle.
 
 Datapaths
 ~~~~~~~~~
@@ -1252,8 +1268,9 @@ one of these holds for an older X still in the unit:
   serialized, so faults, remote responses and ``vsoxei`` never share the
   VLSU with another instruction.
 * At least one of X and Y is a store and their word ranges overlap. Y then
-  waits until every request of X has been granted, that is until no
-  generator stage, port queue or request register holds an entry of X.
+  waits until every request of X has been granted. The RTL waits until no
+  generator stage, port queue, request register or the network register
+  holds an entry at all, which covers every entry of X.
 * Y is masked. It then waits until the generator holds no batch at all,
   because stage 2 of the generator reads the one copy of ``v0`` that Y
   loads.
@@ -1504,12 +1521,13 @@ Decisions for the specification
 Area
 ~~~~
 
-A vector unit of the large build maps to 405,226 ASAP7 cells, about nine
-times the 44,677 of the scalar core beside it. The table splits them by
-submodule, as ``make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1`` reports
-them before placement (the run keeps the hierarchy, so no logic is shared
-across these boundaries). Each lane holds its 2 Kib register-file slice in
-flops, which is why the lanes take most of the area.
+A vector unit of the large build maps to 405,226 ASAP7 cells, about nine times
+the 45,933 of the scalar core beside it (``make synth SYN_TOP=fm_core``). The
+table splits them by submodule, as ``make synth SYN_TOP=fm_vector
+SYN_HIERARCHICAL=1`` reports them before placement (the run keeps the
+hierarchy, so no logic is shared across these boundaries). Each lane holds its
+2 Kib register-file slice in flops, which is why the lanes take most of the
+area.
 
 .. list-table::
    :header-rows: 1
@@ -1662,6 +1680,11 @@ back to back beside them on both builds. The banks cost the small build's
 softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build, and the full request rate of the load-store unit to 229 and 461.
+The figures of this table, and the kernel figures and profiles below, were
+measured before the lane requests were registered and the load-store unit
+took five instructions, and they have not been measured again since. Of the
+vector figures only the table of loads behind stores and the area are from
+the present RTL.
 
 Kernels and the targets
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1905,11 +1928,12 @@ before.
 Links
 ~~~~~
 
-The network interface and the memory tile use the same two link halves as
-the router. ``fm_link_rx`` has one four-flit FIFO per VC and returns a credit
-on every pop. ``fm_link_tx`` keeps a credit counter per VC and picks one VC per
-cycle in round-robin order. Each VC source must present whole packets in
-order. Flits of different VCs may interleave.
+The network interface and the memory tile connect to their router through two
+link halves that follow the router's link rules. ``fm_link_rx`` has one
+four-flit FIFO per VC and returns a credit on every pop. ``fm_link_tx`` keeps
+a credit counter per VC and picks one VC per cycle in round-robin order. Each
+VC source must present whole packets in order. Flits of different VCs may
+interleave.
 
 .. list-table:: VC use
    :header-rows: 1
@@ -2396,21 +2420,21 @@ reset registers stay on ``i_clk``, and so does the router outside
 the cluster, which keeps its own gates and keeps returning credits while
 it is owed any (DR-6).
 
-A unit's enable is its own "work present" term ORed with "a request is
-waiting at its input". The first comes from the unit's busy output (plus,
-for a core, its data-port router and anything it offers). The second is
-combinational from the requesters: fetch, kill and fence.i valids into the
-cache, every shared-memory request valid into the crossbar, register
-accesses into the DMA and the peripheral bus, and for a core every
-response, posted-store acknowledge, vector completion, counter event,
-interrupt and debug request. We gate a unit only when both are false, so a
-gated unit never sees a handshake complete. The price is timing: the
-request terms reach the ICG enable in the same cycle as the requesters'
-own valid logic. The longest is the shared-memory enable, an OR of every
-crossbar request valid (about 28 ports on the large build) behind the
-vector load-store unit's address logic. The ICG latch is transparent while
-the clock is low, so the enable has the whole cycle less the ICG setup, and
-synthesis must time it as a data path into the ICG's enable pin.
+A unit's enable is its own "work present" term ORed with "a request is waiting
+at its input". The first comes from the unit's busy output (plus, for a core,
+its data-port router and anything it offers). The second is combinational from
+the requesters: fetch, kill and fence.i valids into the cache, every
+shared-memory request valid into the crossbar, register accesses into the DMA
+and the peripheral bus, and for a core every response, posted-store
+acknowledge, vector completion, counter event, interrupt and debug request. We
+gate a unit only when both are false, so a gated unit never sees a handshake
+complete. The price is timing: the request terms reach the ICG enable in the
+same cycle as the requesters' own valid logic. The widest is the shared-memory
+enable, an OR of every crossbar request valid (28 ports on the large build).
+The lane valids among them come straight from the vector load-store unit's
+request registers. The ICG latch is transparent while the clock is low, so the
+enable has the whole cycle less the ICG setup, and synthesis must time it as a
+data path into the ICG's enable pin.
 
 The vector unit's gate in ``fm_cluster`` only says whether the unit has
 anything to do at all. Behind it, every lane has a gate for each of its
@@ -2475,7 +2499,7 @@ with the write stage of its last group and nothing of it is left in the
 controller afterwards. The load-store unit reports done only once its port
 queues, response rows and outstanding shared-memory and network requests
 have drained, and it returns to idle on the clock edge that ends the done
-cycle, which the count still covers. The counts are bounded by the eight
+cycle, which the count still covers. The counts are bounded by the twelve
 scoreboard entries (``p_pending_bounded``).
 
 Results that are read after a pipe stops simply hold, because their flops
@@ -2501,20 +2525,22 @@ EBP: the last arrival sets the event status, the wake answers the wait load
 the cycle after, and that response opens the core's gate in the same cycle
 it arrives. The instruction after the wait load is already in decode, so a
 waiting core issues again two cycles after the last arrival. The last
-arriver itself issues after its own wait load, four cycles after its
+arriver itself issues after its own wait load, five cycles after its
 arrival on both builds (``barrier_release`` in ``make test-top``).
 
-With every core of a large-build cluster waiting at a barrier, 96.9% of the
-cluster's 200,837 flop bits are gated (``gating_barrier``). The remaining
-6,224 bits are the NI, the EBP, ``fm_power`` and the cluster reset. The
-small build reaches 92.1% of 76,877, because its always-on part is almost
-as large while its vector units are half the size, and the test only
-reports that figure. The gates inside the vector units sit below the vector
-unit's own gate, which is shut at a barrier, so they leave this figure as it
-is. They gate a running vector unit's idle pipes and unwritten banks
-instead.
-WFI, a halted hart and a core that has not started are gated the same way
-and woken by an interrupt, a debug request or ``FETCH_EN``.
+With every core of a large-build cluster waiting at a barrier, 97.2% of the
+cluster's 222,449 flop bits were gated in the last run (``gating_barrier``).
+The remaining 6,244 bits are the NI, the EBP, ``fm_power`` and the reset
+registers. The small build reached 92.9% of 85,201, because its always-on part
+is almost as large while its vector units are half the size, and the test only
+reports that figure. That run came before the block reset registers of the NI
+and the EBP, so the gating table of the present RTL counts two more always-on
+bits in each build (222,451 and 85,203). The gates inside the vector units sit
+below the vector unit's own gate, which is shut at a barrier, so they leave
+this figure as it is. They gate a running vector unit's idle pipes and
+unwritten banks instead. WFI, a halted hart and a core that has not started
+are gated the same way and woken by an interrupt, a debug request or
+``FETCH_EN``.
 
 Every gate has a concurrent assertion in ``fm_cluster`` that its unit is
 idle with nothing at its inputs while the enable is low, and ``fm_power``
@@ -2543,7 +2569,7 @@ the NLUs ran.
 Protocol models
 ---------------
 
-We model-check two protocols before their RTL exists. The mesh model
+We model-checked two protocols before their RTL existed. The mesh model
 (``dv/murphi/mesh_protocol.m``) works at message level. Two clusters, each with
 the requester and serving sides of its NI, talk to each other and to the memory
 tile over both virtual networks. The TCDM model (``dv/murphi/tcdm_bank.m``)
