@@ -1680,11 +1680,11 @@ back to back beside them on both builds. The banks cost the small build's
 softmax three cycles (488 before them). Two memory instructions in flight
 took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build, and the full request rate of the load-store unit to 229 and 461.
-The figures of this table, and the kernel figures and profiles below, were
-measured before the lane requests were registered and the load-store unit
-took five instructions, and they have not been measured again since. Of the
-vector figures only the table of loads behind stores and the area are from
-the present RTL.
+The figures of this table and the kernel totals below (250 cycles for the
+softmax row, 88.0% for the GEMM) are those of the last runs of
+``make test-vector`` and ``make test-top`` on the present RTL. The two
+profiles below were taken before the lane requests were registered and the
+load-store unit took five instructions, and have not been taken again.
 
 Kernels and the targets
 ~~~~~~~~~~~~~~~~~~~~~~~
