@@ -134,7 +134,7 @@ those of the specification.
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 27 cycles (53 and 91 one instruction at a time, 37 and 41 with two in flight) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.2% of 222,449 flop bits (small build: 92.9% of 85,201) | `make test-top` (`gating_barrier`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.2% of 222,451 flop bits (small build: 92.9% of 85,203) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
