@@ -149,27 +149,27 @@ list in the README repeats every row that is not yet covered.
      - The product goes through the core's multiplier in execute, the
        compares are in the memory stage, the decision at write-back.
      - ``make synth`` timing of the core
-     - ``make synth SYN_TOP=fm_core`` meets 2500 ps before placement, with +650.8 ps on the strided offset register at the slow corner. Layout is open.
+     - passes: ``make pnr PNR_TOP=fm_core`` signs off at 2500 ps with +23.0 ps setup at the slow corner and +874.9 ps at the fast corner.
    * - DR-12
      - The small build cannot reach the softmax cycle target.
      - minor
      - The targets are held on the large build. The small build's figures
        are reported.
      - Softmax measurement on the large build in ``make test``
-     - open: the top-level ``softmax_target`` took 309 cycles on a cold row. It now measures a warm second row, which takes 258 (cold 296). The vector unit alone takes 237 (``make test-vector``).
+     - passes on the large build: the warm second row of ``softmax_target`` takes 250 cycles on every core, alone and four at once, on seeds 1 to 5. The small build takes 564 (reported only). The vector unit alone takes 229 and 461 (``make test-vector``).
    * - DR-13
      - Always-on activity counters use most of the gating allowance.
      - minor
      - Each counter is clocked by its own unit's enable.
      - Gating measurement in ``make test`` (top ``gating_barrier``);
        ``make test-ebp`` (each counter against its own random enable)
-     - passes: ``make test-ebp``, and top ``gating_barrier`` with 97.0% of the large cluster's flop bits gated (small build 92.5%, reported only).
+     - passes: ``make test-ebp``, and top ``gating_barrier`` with 97.2% of the large cluster's flop bits gated (small build 92.9%, reported only).
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor
-     - The kernel reuses B across eight rows with eight accumulators.
+     - The kernel loads each word of B once for four rows, with one accumulator per row.
      - ``gemm`` and ``gemm_target`` in ``make test-top``
-     - open: 11.40 MACs per cycle per core over the compute loop (71.2% of peak)
+     - passes: 14.08 MACs per cycle per core over the compute loop of the slowest core (88.0% of peak) on seeds 1 to 3 (``gemm_target``).
    * - DR-15
      - Both ways' tags in one RAM word let one refill rewrite the other
        way's tag.
