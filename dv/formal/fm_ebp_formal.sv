@@ -72,18 +72,10 @@ module fm_ebp_formal
   );
 
   // Reset seen
-  //
+  `include "fm_reset_first.svh"
+
   // The block reset also resets the cluster, and the cluster reset alone
   // may come and go at any time.
-  logic reset_seen_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_reset_first :
-  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
-
   a_block_resets_cluster :
   assume property (@(posedge i_clk) i_rst_n || !i_cluster_rst_n);
 

@@ -39,14 +39,7 @@ module fm_router_allocator_formal #(
   endfunction
 
   // Reset seen
-  logic reset_seen_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_reset_first :
-  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+  `include "fm_reset_first.svh"
 
   // Requests per input VC, and the output each one waits for
   logic [INPUTS-1:0][PORTS-1:0] target;

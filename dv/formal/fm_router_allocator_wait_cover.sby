@@ -12,5 +12,6 @@ prep -top fm_router_allocator_formal
 
 [files]
 fm_router_allocator_formal.sv
+fm_reset_first.svh
 ../../rtl/common/fm_rr_arbiter.sv
 ../../rtl/mesh/fm_router_allocator.sv

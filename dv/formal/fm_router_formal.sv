@@ -61,14 +61,7 @@ module fm_router_formal
   //
   // The router state is arbitrary until the first reset edge, so the checks
   // start after it. Reset may come back at any later cycle.
-  logic reset_seen_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_reset_first :
-  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+  `include "fm_reset_first.svh"
 
   // Link decode
   logic [NUM_PORTS-1:0][NUM_VCS-1:0] arrive;

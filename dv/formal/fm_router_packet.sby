@@ -14,6 +14,7 @@ script fm_gated_clocks.ys
 [files]
 fm_gated_clocks.ys
 fm_router_formal.sv
+fm_reset_first.svh
 ../../rtl/pkg/fm_pkg.sv
 ../../rtl/common/fm_clock_gate.sv
 ../../rtl/common/fm_rr_arbiter.sv

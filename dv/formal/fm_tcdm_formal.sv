@@ -52,14 +52,7 @@ module fm_tcdm_formal
   assign watch_row = i_watch_word[WORD_W-1:BANK_W];
 
   // Reset seen
-  logic reset_seen_r = 1'b0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) reset_seen_r <= 1'b1;
-  end
-
-  a_reset_first :
-  assume property (@(posedge i_clk) reset_seen_r || !i_rst_n);
+  `include "fm_reset_first.svh"
 
   // Request decode
   logic [PORTS-1:0] accepted;
