@@ -16,6 +16,7 @@ ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 MAX_WAIVERS = 2
+BUILD = "build"
 # Wall seconds for one mutant's test with its build. A loaded machine
 # stretches a top-level harness build to several times its CPU time.
 TIMEOUT = 2400
@@ -156,10 +157,10 @@ def apply_operator(code, operator):
     return (count > 0), new_code
 
 
-def shuffled(items):
+def shuffled(items, build):
     """Order items with shuf and a fixed random source."""
     # Fixed random source: the AES keystream of a fixed passphrase, as the shuf manual suggests
-    source = os.path.join(ROOT, "build", "mutants", "random_source")
+    source = os.path.join(ROOT, build, "mutants", "random_source")
     os.makedirs(os.path.dirname(source), exist_ok=True)
     if not os.path.exists(source):
         subprocess.run("openssl enc -aes-256-ctr -pass pass:fumitory-mcc -nosalt -pbkdf2 "
@@ -198,13 +199,13 @@ def draw(args):
                     continue
                 key = f"{path}:{number}"
                 (control if CONTROL_WORDS.search(code) else data).append(key)
-        picked = shuffled(control)[:args.control] + shuffled(data)[:args.data]
+        picked = shuffled(control, args.build)[:args.control] + shuffled(data, args.build)[:args.data]
         for key in picked:
             path, number = key.rsplit(":", 1)
             with open(os.path.join(ROOT, path)) as handle:
                 text = handle.readlines()[int(number) - 1].rstrip("\n")
             code = text.split("//")[0].rstrip()
-            operators = shuffled([str(index) for index in range(len(OPERATORS))])
+            operators = shuffled([str(index) for index in range(len(OPERATORS))], args.build)
             for index in operators:
                 changed, new_code = apply_operator(code, OPERATORS[int(index)])
                 if changed:
@@ -222,8 +223,19 @@ def run_one(row, build, make="make"):
     """Apply one mutant to a copy of the tree and run its test. Returns the verdict."""
     work = os.path.join(ROOT, build, "mutants")
     copy = os.path.join(work, row["id"])
+
+    # The copy builds in a folder of the same name, and leaves out this build
+    # folder, which holds the copy, and the default one, which may hold a
+    # whole build of the tree
+    relative = os.path.relpath(os.path.join(ROOT, build), ROOT)
+    skipped = {".git", BUILD}
+    if relative.split(os.sep)[0] == os.pardir:
+        copy_folder = os.path.basename(os.path.normpath(build))
+    else:
+        copy_folder = relative
+        skipped.add(relative.split(os.sep)[0])
     shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".git"))
+    shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns(*skipped))
     try:
         path = os.path.join(copy, row["file"])
         with open(path) as handle:
@@ -251,7 +263,7 @@ def run_one(row, build, make="make"):
         for folder in ("sw", os.path.join("core", "cases"), "refmodel", os.path.join("harness", "random")):
             built = os.path.join(ROOT, build, folder)
             if os.path.isdir(built):
-                shutil.copytree(built, os.path.join(copy, "build", folder),
+                shutil.copytree(built, os.path.join(copy, copy_folder, folder),
                                 ignore=shutil.ignore_patterns("tests"))
 
         target, _, case = row["test"].partition(":")
@@ -265,7 +277,7 @@ def run_one(row, build, make="make"):
             os.remove(log)
         verdict = "survived"
         for narrowing in ([first_pass(target)] if target in FIRST_PASS else []) + [[]]:
-            verdict = run_test(copy, make, arguments + narrowing, name, log)
+            verdict = run_test(copy, copy_folder, make, arguments + narrowing, name, log)
             if verdict != "survived":
                 break
         return verdict
@@ -273,14 +285,14 @@ def run_one(row, build, make="make"):
         shutil.rmtree(copy, ignore_errors=True)
 
 
-def run_test(copy, make, arguments, name, log):
+def run_test(copy, build, make, arguments, name, log):
     """Run one make target in the mutant's copy and read its verdict from the closing line."""
     # The test runs in a session of its own, so that a time-out stops
     # the simulators and compilers under it too
     with open(log, "a") as handle:
         handle.write(f"mutants: make {' '.join(arguments)}\n")
         handle.flush()
-        process = subprocess.Popen(make.split() + ["-C", copy] + arguments + ["BUILD=build", "JOBS=1"],
+        process = subprocess.Popen(make.split() + ["-C", copy] + arguments + [f"BUILD={build}", "JOBS=1"],
                                    stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
         try:
             status = process.wait(timeout=TIMEOUT)
@@ -412,9 +424,10 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--control", type=int, default=2)
     draw_parser.add_argument("--data", type=int, default=2)
+    draw_parser.add_argument("--build", default=BUILD)
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--build", default="build")
+    run_parser.add_argument("--build", default=BUILD)
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--ids", nargs="*", default=[])
     run_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
@@ -422,11 +435,11 @@ def main():
     list_parser.add_argument("--tests", action="store_true")
     list_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     one_parser = sub.add_parser("run-one")
-    one_parser.add_argument("--build", default="build")
+    one_parser.add_argument("--build", default=BUILD)
     one_parser.add_argument("--make", default="make")
     one_parser.add_argument("id")
     report_parser = sub.add_parser("report")
-    report_parser.add_argument("--build", default="build")
+    report_parser.add_argument("--build", default=BUILD)
     report_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     args = parser.parse_args()
     if args.command == "draw":
