@@ -24,7 +24,10 @@ constexpr uint32_t kBarrierArrive = 0x060;
 constexpr uint32_t kHostIrq = 0x080;
 constexpr uint32_t kDoorbell = 0x084;
 constexpr uint32_t kActivity = 0x100;
-constexpr uint32_t kActivityCounters = 64;
+constexpr uint32_t kActivityCounters = 11;
+// Cores are units 0 to 3 and vector units 4 to 7, then DMA, cache and memory
+constexpr uint32_t kActivityCoreSlots = 4;
+constexpr uint32_t kActivityDma = 8;
 constexpr uint32_t kEventBits = 0xFFF;
 
 // DMA
@@ -164,7 +167,10 @@ bool System::periph_read(Hart &hart, uint32_t offset, uint32_t &value) {
   if (offset >= kEbpBase && offset < kEbpBase + kWindowSize) {
     const uint32_t reg = offset - kEbpBase;
     if (reg >= kActivity && reg < kActivity + 4 * kActivityCounters) {
-      value = hart.timed(0, ~0u);
+      // Counters of cores and vector units that the build lacks read zero
+      const uint32_t unit = (reg - kActivity) / 4;
+      const bool present = unit >= kActivityDma || unit % kActivityCoreSlots < config.cores_per_cluster;
+      if (present) value = hart.timed(0, ~0u);
       return true;
     }
     if (reg >= kBarrierMask && reg < kBarrierMask + 4 * kBarriers) {
