@@ -31,6 +31,7 @@ TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
+TOP_TESTS_RULES := register_rules
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -39,6 +40,7 @@ TOP_TESTS_COMMON += $(TOP_TESTS_VLSU)
 TOP_TESTS_COMMON += $(TOP_TESTS_START)
 TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
+TOP_TESTS_COMMON += $(TOP_TESTS_RULES)
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
 
@@ -85,6 +87,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGR
 TOP_PROGRAMS += $(SW_BUILD)/top/fence_vector_store.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
+TOP_PROGRAMS += $(SW_BUILD)/top/register_rules.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf)
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
