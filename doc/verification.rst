@@ -138,7 +138,8 @@ the reference and compared.
    * - ``DESC_STATUS[d]``
      - Only a read that the RTL answers with pending. A final status is
        compared.
-   * - ``DOORBELL``, ``ACTIVITY[u]``, ``MISSES``
+   * - ``DOORBELL``, ``MISSES``, and ``ACTIVITY[u]`` of a unit the build
+       has
      - The whole value
    * - Scalar loads from a race range that the test declares
      - The whole value
@@ -710,6 +711,23 @@ prints one result line, for example
        as in Interface specification, Scalar core (local load and store
        timing). The loop counter, branch and branch bubbles fit in a
        chain's stall cycles, so they do not add to it.
+     -
+   * - ``register_rules``
+     - both
+     - Core 0 alone checks register rules of the specification from
+       software. A read of ``FLUSH`` must return zero and a write of
+       ``MISSES`` must be ignored, both without a trap. A read or write of
+       an ``ACTIVITY`` offset past the eleventh counter must fault, and the
+       counters of units the build lacks must read zero. After all ones
+       are written to ``mie``, only bits 11 and 16 may read back set.
+       ``mip`` bit 16, set by a failed posted store, must clear when
+       software clears it, and a ``csrs`` of it with the interrupt enabled
+       must neither set it nor raise the interrupt. WFI must wait for a
+       DMA completion, enabled as the external interrupt, in machine mode
+       and in user mode with ``mstatus.TW`` clear, and must be an illegal
+       instruction in user mode with TW set. The program goes on after a
+       failed check, so the harness can name every failed check with its
+       expected and seen values.
      -
 
 The mesh programs synchronize their clusters through the host, because
