@@ -96,7 +96,9 @@ because the reference makes an instruction's stores when it steps the
 commit, and a serialized vector store into DRAM commits only after the
 write response of its last element.
 AMOs and SC are left out of the store stream, since they are performed in
-the memory. Vector register contents are compared through the stores and
+the memory. A peripheral store to an unmapped offset stays in both streams
+although it traps, because it leaves the core before the block answers
+with the error, and the trace shows it. Vector register contents are compared through the stores and
 scalar results that depend on them.
 
 Shared memory keeps its power-up contents, which the specification leaves

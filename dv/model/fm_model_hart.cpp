@@ -807,6 +807,13 @@ void Hart::store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &c
     posted_store_irq_ = true;
     system_.raise_event(cluster_, core_, kEventBusError);
   } else if (!system_.store(*this, address, size, value)) {
+    // A peripheral block answers an unmapped offset with an error only after
+    // the store has left the core, so the design's store trace shows it and
+    // the commit keeps it for the match
+    const bool peripheral = address >= kPeriphBase && address < kPeriphBase + kPeriphSize && size == 4;
+    if (peripheral && commit.store_count < FM_MAX_STORES) {
+      commit.stores[commit.store_count++] = fm_store_t{address, value, size};
+    }
     throw Trap{kStoreAccess, address};
   }
   if (commit.store_count < FM_MAX_STORES) {
