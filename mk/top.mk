@@ -128,8 +128,9 @@ top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.s
 
 .PHONY: test-top test-top-large test-top-small test-top-release top-harness
 
-# The generated makefile links the model library without depending on it, so
-# the old binary is removed to have a new library linked
+# The generated makefile links the model library without depending on it, and
+# its VPATH finds the copy here, so both binaries go before its make to have a
+# new library linked
 $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cover_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) $(top_cover_sv) \
@@ -137,7 +138,7 @@ $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cov
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
-	rm -f $(@D)/obj/Vfm_dut
+	rm -f $@ $(@D)/obj/Vfm_dut
 	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) OPT_SLOW=-O0 \
 		>> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
