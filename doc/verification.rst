@@ -96,7 +96,9 @@ because the reference makes an instruction's stores when it steps the
 commit, and a serialized vector store into DRAM commits only after the
 write response of its last element.
 AMOs and SC are left out of the store stream, since they are performed in
-the memory. Vector register contents are compared through the stores and
+the memory. A peripheral store to an unmapped offset stays in both streams
+although it traps, because it leaves the core before the block answers
+with the error, and the trace shows it. Vector register contents are compared through the stores and
 scalar results that depend on them.
 
 Shared memory keeps its power-up contents, which the specification leaves
@@ -138,7 +140,8 @@ the reference and compared.
    * - ``DESC_STATUS[d]``
      - Only a read that the RTL answers with pending. A final status is
        compared.
-   * - ``DOORBELL``, ``ACTIVITY[u]``, ``MISSES``
+   * - ``DOORBELL``, ``MISSES``, and ``ACTIVITY[u]`` of a unit the build
+       has
      - The whole value
    * - Scalar loads from a race range that the test declares
      - The whole value
@@ -710,6 +713,23 @@ prints one result line, for example
        as in Interface specification, Scalar core (local load and store
        timing). The loop counter, branch and branch bubbles fit in a
        chain's stall cycles, so they do not add to it.
+     -
+   * - ``register_rules``
+     - both
+     - Core 0 alone checks register rules of the specification from
+       software. A read of ``FLUSH`` must return zero and a write of
+       ``MISSES`` must be ignored, both without a trap. A read or write of
+       an ``ACTIVITY`` offset past the eleventh counter must fault, and the
+       counters of units the build lacks must read zero. After all ones
+       are written to ``mie``, only bits 11 and 16 may read back set.
+       ``mip`` bit 16, set by a failed posted store, must clear when
+       software clears it, and a ``csrs`` of it with the interrupt enabled
+       must neither set it nor raise the interrupt. WFI must wait for a
+       DMA completion, enabled as the external interrupt, in machine mode
+       and in user mode with ``mstatus.TW`` clear, and must be an illegal
+       instruction in user mode with TW set. The program goes on after a
+       failed check, so the harness can name every failed check with its
+       expected and seen values.
      -
 
 The mesh programs synchronize their clusters through the host, because

@@ -31,6 +31,7 @@ TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
+TOP_TESTS_RULES := register_rules
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -39,6 +40,7 @@ TOP_TESTS_COMMON += $(TOP_TESTS_VLSU)
 TOP_TESTS_COMMON += $(TOP_TESTS_START)
 TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
+TOP_TESTS_COMMON += $(TOP_TESTS_RULES)
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
 
@@ -85,6 +87,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGR
 TOP_PROGRAMS += $(SW_BUILD)/top/fence_vector_store.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
+TOP_PROGRAMS += $(SW_BUILD)/top/register_rules.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf)
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
@@ -125,6 +128,9 @@ top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.s
 
 .PHONY: test-top test-top-large test-top-small test-top-release top-harness
 
+# The generated makefile links the model library without depending on it, and
+# its VPATH finds the copy here, so both binaries go before its make to have a
+# new library linked
 $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cover_sv) $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB) $(TOP_HEADERS) mk/top.mk
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(top_waves_flags) --Mdir $(@D)/obj -F rtl/fm.f $(top_trace_sv) $(top_power_sv) $(top_cover_sv) \
@@ -132,6 +138,7 @@ $(TOP_BUILD)/top-%/Vfm_dut: $(TOP_RTL) $(top_trace_sv) $(top_power_sv) $(top_cov
 		-CFLAGS "$(call top_cflags,$*) $(top_trace_define) $(top_waves_define)" \
 		$(abspath $(TOP_HARNESS_SOURCES) $(TOP_MODEL_LIB)) > $(@D)/build.log 2>&1 \
 		|| (tail -n 30 $(@D)/build.log; exit 1)
+	rm -f $@ $(@D)/obj/Vfm_dut
 	$(MAKE) --no-print-directory -C $(@D)/obj -f Vfm_dut.mk $(VERILATOR_MAKEFLAGS) OPT_SLOW=-O0 \
 		>> $(@D)/build.log 2>&1 || (tail -n 30 $(@D)/build.log; exit 1)
 	cp $(@D)/obj/Vfm_dut $@
