@@ -65,15 +65,12 @@ std::string failed_rules(Sim &sim, const Program &program, const std::vector<uin
   return failures;
 }
 
-// Core 0 of cluster 0 alone, in lockstep with the reference. The program
-// checks each rule itself and goes on after a failure. The first error of
-// the harness (a lockstep mismatch, say) fails the test as usual, but we
-// keep the RTL running to the mailbox so that one run names every broken
-// rule. Errors after the first mostly follow from the divergence, so only
-// their number is given.
+// Core 0 of cluster 0 alone. The program checks each rule itself and goes
+// on after a failure, so that one run names every broken rule. The
+// reference follows in lockstep, and a divergence is reported after the
+// failed checks.
 std::string test_register_rules(Sim &sim, const Options &options) {
-  constexpr uint64_t kLimit = 800000;
-  start(sim, kLimit + 100000);
+  start(sim, 900000);
   ProgramRun run(sim, program_path(options, "top/register_rules"));
   sim.dram.add_error_range(kSlvErrBase, kErrorWindow, kAxiSlvErr);
   if (!sim.reference.add_error_range(kSlvErrBase, kErrorWindow)) {
@@ -84,51 +81,24 @@ std::string test_register_rules(Sim &sim, const Options &options) {
   const uint32_t count_address = run.program.symbol("rules_count");
   std::vector<uint64_t> seen_at(kRules, 0);
   uint32_t counted = 0;
-  std::string first_error;
-  uint64_t later_errors = 0;
-  const uint64_t begin = sim.env.cycle;
-  while (!sim.dram.mailbox_written()) {
-    if (sim.env.cycle - begin >= kLimit) {
-      if (first_error.empty()) {
-        first_error = format("the test mailbox write did not happen within %llu cycles",
-                             static_cast<unsigned long long>(kLimit));
-      }
-      break;
-    }
-    const uint64_t cycle = sim.env.cycle;
-    try {
-      sim.step();
-    } catch (const TestFailure &failure) {
-      // The watchdog throws before the cycle runs
-      if (sim.env.cycle == cycle) throw;
-      if (first_error.empty()) {
-        first_error = failure.what();
-      } else {
-        ++later_errors;
-      }
-      sim.env.errors.clear();
-    }
-    const uint32_t count = std::min(sim.dram.read32(count_address), kRules);
-    for (; counted < count; ++counted) seen_at[counted] = sim.env.cycle;
+  uint32_t code = 0;
+  std::string error;
+  try {
+    sim.wait(
+        [&] {
+          const uint32_t count = std::min(sim.dram.read32(count_address), kRules);
+          for (; counted < count; ++counted) seen_at[counted] = sim.env.cycle;
+          return sim.dram.mailbox_written();
+        },
+        800000, "the test mailbox write");
+    code = run.finish(1);
+  } catch (const TestFailure &failure) {
+    error = failure.what();
   }
 
-  uint32_t code = 0;
-  if (first_error.empty()) {
-    try {
-      code = run.finish(1);
-    } catch (const TestFailure &failure) {
-      first_error = failure.what();
-    }
-  }
-  std::string failures = failed_rules(sim, run.program, seen_at);
-  if (!first_error.empty()) {
-    if (!failures.empty()) failures += "; ";
-    failures += "first harness error: " + first_error;
-    if (later_errors) {
-      failures += format(" (and errors in %llu later cycles)", static_cast<unsigned long long>(later_errors));
-    }
-  }
-  if (!failures.empty()) throw TestFailure(failures);
+  const std::string failures = failed_rules(sim, run.program, seen_at);
+  if (!failures.empty()) throw TestFailure(failures + (error.empty() ? "" : "; then " + error));
+  if (!error.empty()) throw TestFailure(error);
   expect_exit_zero(code);
   return format("%u checks, cycles=%llu compare=%s", kRules, static_cast<unsigned long long>(sim.env.cycle),
                 run.mode().c_str());
