@@ -298,13 +298,6 @@ top-level tests and missed coverage checks are listed in
 - The shared-memory proofs keep three ports and two banks.
 - Mutant `M18` is waived as equivalent with a written reason but without a
   proof.
-- `register_rules` fails on the small build (seeds 1 to 3), because the
-  RTL breaks four register rules of the specification. A read of `FLUSH`
-  and a write of `MISSES` fault, `mie` keeps bits other than 11 and 16
-  writable, a `csrs` sets `mip` bit 16 and raises its interrupt, and WFI
-  in user mode is illegal while `mstatus.TW` is clear. It has not been run
-  on the large build, whose cores are the same, so it is listed as a
-  known failure there too.
 - `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
