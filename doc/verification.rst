@@ -1831,6 +1831,284 @@ four ``counters`` mutants took 125 s on two jobs with an empty compiler
 cache. Two of them were caught by the unit's own assertions on the carry
 flags before the model's checks ran.
 
+Features and their top-level tests
+----------------------------------
+
+The table maps each feature that the Interface specification and the
+requirements promise to the top-level tests that show it. A test shows a
+feature when it drives the feature through the ports and fails if the
+feature misbehaves, either by itself or through the reference model. The
+last column is marked where no top-level test shows the feature (none), or
+where only a unit testbench or a proof does (unit only), with the evidence
+that exists. Every test in the table runs on both builds unless its entry
+in the Tests section says otherwise.
+
+.. list-table:: Features and their top-level tests
+   :header-rows: 1
+   :widths: 20 26 40 14
+
+   * - Feature
+     - Top-level tests
+     - What they show of it
+     - Gap
+   * - RV32IMC, precise traps
+     - ``random_N``, ``random_errors_N``
+     - RV32IM instructions with corner values, compressed wherever the
+       assembler can, every load and store width, branches, and
+       misaligned, ``ecall`` and illegal traps, compared commit by commit
+       with the reference
+     -
+   * - A: AMOs and LR/SC
+     - ``mesh_traffic``, ``mesh_bank``, ``random_N``, ``access_map``
+     - Every AMO on local and remote shared memory, LR/SC retry loops, AMO
+       and LR/SC increments racing a DMA write into one serial order, and
+       the access faults of an AMO outside shared memory and of LR or SC
+       outside the own cluster
+     -
+   * - Zicsr
+     - ``random_N``, ``counters_software``, ``debug_registers``
+     - CSR reads and writes in lockstep, and through abstract commands
+     -
+   * - Zifencei and the instruction cache control registers
+     - ``icache_code``
+     - Code rewritten in DRAM and L2 runs after ``fence.i``, and code
+       rewritten by another core runs after its ``FLUSH`` write, with
+       ``MISSES`` counting the refills
+     -
+   * - Machine and user modes, four PMP regions
+     - ``pmp_user``, ``counters_software``
+     - NA4, TOR and NAPOT entries on scalar and vector accesses and fetch
+       in user mode, a locked entry in machine mode, MPRV, machine CSRs and
+       ``wfi`` with ``mstatus.TW`` in user mode, and user counter reads
+       under ``mcounteren``
+     -
+   * - ``mstatus.VS``
+     - ``pmp_user``
+     - Vector instructions and vector CSRs trap while it is Off, and
+       ``mstatus.SD`` follows it
+     -
+   * - WFI and wake-up
+     - ``wfi_doorbell``, ``wfi_interrupt``, ``wfi_bus_error``
+     - No wake for 2000 cycles, then a wake by doorbell, interrupt or
+       failed store, with ``mepc`` and ``mcause``
+     -
+   * - Interrupts (machine external, local 16)
+     - ``wfi_interrupt``, ``power_store_error``, ``random_errors_N``,
+       ``power_remote``, ``qchannel_deny_error``
+     - The event interrupt through ``EVT_IRQ_MASK``, and posted-store
+       failures setting ``mip`` bit 16, taken when enabled and held when
+       not
+     -
+   * - Performance counters
+     - ``counters_software``, ``counters_vector_stall``,
+       ``counters_gated``, ``counters_abstract``
+     - Event counts against bounds, ``mcountinhibit``, ``mcounteren``,
+       no count while gated, ``minstret`` over 52 steps
+     - Wraps and every inhibit bit: unit only (``make test-counters``)
+   * - Local load and store timing
+     - ``load_use``
+     - 5 and 6 cycles per chained load, one independent load per cycle
+     -
+   * - ``vsetvli``, ``vsetivli``, ``vsetvl``, ``vill``
+     - ``vector_ops``, ``random_N``
+     - Every SEW and LMUL, vl below VLMAX, a reserved SEW setting ``vill``
+       and the next vector instruction trapping
+     -
+   * - Vector arithmetic, compares, merge and moves
+     - ``vector_ops``
+     - Every instruction of the subset at every SEW and LMUL, masked and
+       unmasked, from a nonzero ``vstart``, whole groups compared
+     -
+   * - Vector multiply and reductions
+     - ``vector_ops``, ``softmax_random``
+     - ``vmul``, ``vmulh``, ``vmulhu``, ``vmacc`` and every reduction,
+       widening ones included
+     -
+   * - Mask logic, ``vcpop.m``, ``vfirst.m``, ``vlm.v``, ``vsm.v``
+     - ``vector_ops``, ``vector_memory``
+     - Every mask instruction, and the trap of a reduction or mask count
+       from a nonzero ``vstart``
+     -
+   * - Vector loads and stores
+     - ``vector_memory``, ``mesh_vector``, ``serial_store``
+     - Unit-stride, strided and indexed (ordered and unordered) at every
+       EEW, SEW and LMUL, locally, remotely, in L2 and in DRAM, and on the
+       large build the element order of ``vsoxei`` with equal indices
+     -
+   * - Vector faults and ``vstart``
+     - ``mesh_vector``, ``random_errors_N``, ``access_map``, ``pmp_user``
+     - A load that faults on SLVERR restarted from ``vstart``, and elements
+       that fault on the peripheral window, past the end of a memory or
+       on a PMP entry, with the elements before them done
+     -
+   * - Chaining and the scoreboard
+     - ``vector_chain``
+     - Every ordered pair of pipes as RAW, WAR and WAW at LMUL 1 to 8
+     -
+   * - Vector memory timing
+     - none
+     - Batch counts and gaps between accesses
+     - Unit only (``make test-vector``)
+   * - ``vdot4``, ``vdot4u``, ``vrequant``
+     - ``gemm``, ``vector_ops``
+     - A 64x64x64 INT8 GEMM equal to the harness's product, and every form
+       at its SEW
+     -
+   * - NLU ``vexp.vx`` and ``vrecmul.vx``
+     - ``softmax_random``, ``softmax_equal``, ``softmax_dominant``,
+       ``qchannel_vector``, ``vector_ops``
+     - Softmax rows bit-exact against the model and within 2^-7 of float64,
+       all-equal and dominant rows
+     -
+   * - NLU ``vrsqrt.v``, ``vrsqrtmul.vx``, ``vgelu.v``
+     - ``vector_ops``, ``random_N``
+     - Random operands with an edge value in every eighth word, bit-exact
+       against the model
+     - Breakpoints, saturation and zero variance: unit only (``make
+       test-nlu``, ``make test-nlu-accuracy``)
+   * - Softmax and GEMM targets
+     - ``softmax_target``, ``gemm_target`` (large build)
+     - 256 cycles per row, 75% of peak MACs
+     -
+   * - Address map and access faults
+     - ``access_map``, ``power_remote``
+     - Every width in every memory, loads and stores past the end of each
+       memory, to a missing cluster and to unmapped space, narrow
+       peripheral accesses, fetches outside L2 and DRAM, and accesses to a
+       stopped cluster
+     -
+   * - Memory ordering
+     - ``ordering``, ``mesh_order``, ``fence_vector_store``, ``tiles``
+     - Store, store, load to one word in every memory with IDs completed
+       out of order, remote flags racing DRAM words, and FENCE before a
+       barrier
+     -
+   * - Shared-memory banks and arbitration
+     - ``mesh_bank``, ``vector_chain``, ``random_N``
+     - Every lane, the DMA and the network interface on one bank
+     -
+   * - DMA, 1D, 2D and 3D
+     - ``traffic``, ``mesh_dma``, ``dma_random``, ``dma_queue``
+     - Transfers between DRAM, L2 and every cluster's memory with signed
+       strides and every burst length, checked byte by byte
+     -
+   * - DMA queue, abort and errors
+     - ``dma_queue``, ``access_map``, ``power_remote``
+     - A refused ninth push, an abort with bursts in flight, SLVERR and
+       DECERR, unreachable addresses and invalid shapes completing with
+       error and moving nothing
+     -
+   * - Barriers
+     - ``barrier_rules``, ``tiles``, ``power_barrier``,
+       ``barrier_release``, ``debug_barrier_halt``, ``barrier_dma_align``
+     - All eight barriers, a double arrival counted once, a
+       non-participant's arrival ignored, a mask write clearing arrivals,
+       release to first issue within 8 cycles, a halt at a barrier, and a
+       release in the cycle of a DMA completion
+     -
+   * - Events, wait loads and doorbells
+     - ``wfi_doorbell``, ``qchannel_deny_event``, ``qchannel_clusters``,
+       ``counters_software``
+     - Software events, wait loads and every host doorbell
+     -
+   * - Host interrupts
+     - ``softmax_random``, ``mesh_traffic``, ``apb_registers``
+     - ``HOST_IRQ`` raising ``o_irq`` through ``IRQ_MASK``, the clear by
+       ``IRQ_STATUS`` and the fall
+     - A set and a clear in one cycle: none
+   * - Q-channel
+     - ``qchannel_stop``, ``qchannel_deny_event``, ``qchannel_deny_error``,
+       ``qchannel_power_request``, ``qchannel_vector``,
+       ``qchannel_drain_limit``, ``qchannel_clusters``,
+       ``debug_qchannel_halted``
+     - Accept after the drain, denies for an awake or halted core,
+       ``POWER_REQ`` and a wake cause during the drain, a deny at the drain
+       limit, and a reboot from ``BOOT_ADDR`` after the exit
+     -
+   * - Clock gating and activity counters
+     - ``gating_barrier``, ``power_barrier_activity``, ``counters_gated``
+     - Gated flop bits at a barrier (95% on the large build), no enabled
+       cycle counted while asleep
+     - ``i_test_en``: unit only (``make test-power``, ``make test-tcdm``)
+   * - Block reset
+     - ``block_reset``, ``reset_block_traffic``, ``reset_skew``
+     - A reset with AXI traffic in flight, the reset value of every output
+       to its cycle, and the first access after the reset
+     -
+   * - ``ndmreset`` and the cluster reset
+     - ``debug_ndmreset``, ``reset_ndmreset_traffic``,
+       ``reset_ndmreset_dma``, ``reset_refill``, ``reset_epoch``,
+       ``reset_qchannel_ndmreset``, ``reset_qchannel_in_ndmreset``,
+       ``reset_idle_cluster``
+     - Pulses in mid-traffic and in mid-refill, stale responses absorbed,
+       stops requested around the pulse, and an idle cluster serving the
+       system bus after each reset
+     -
+   * - Boot and ``FETCH_EN``
+     - ``boot_address``, ``qchannel_fetch_enable``, ``reset_qchannel_boot``
+     - ``BOOT_ADDR`` taken at start, and no fetch before ``FETCH_EN``
+     -
+   * - Debug run control
+     - ``debug_run_control``, ``debug_step``, ``debug_vector_halt``,
+       ``debug_stopped_cluster``, ``debug_ndmreset``
+     - Halt, resume, step, ``haltsum0``, ``havereset``, unavailable and
+       nonexistent harts, and a halt request taking effect at boot
+     -
+   * - Abstract commands
+     - ``debug_registers``, ``debug_busy``, ``counters_abstract``
+     - Every GPR and the listed CSRs, every ``cmderr`` the ports can reach,
+       completion within 2 cycles
+     - ``cmderr`` 1: unit only (``make test-debug``)
+   * - System bus access
+     - ``debug_sba``, ``debug_busy``, ``reset_skew``
+     - Reads, writes and bursts in every memory, every ``sberror`` and
+       ``sbbusyerror``
+     -
+   * - AXI IDs, bursts and backpressure
+     - Every test, ``dma_random``, ``mesh_read_stall``, ``mesh_drain``
+     - The DRAM model checks its protocol rules in every test, with
+       responses out of order and interleaved. Bursts of every length,
+       and reads held for thousands of cycles
+     - 16 reads and 16 writes in flight: cover point only (``make
+       coverage``)
+   * - AXI ordering and errors
+     - ``ordering``, ``mesh_order``, ``random_errors_N``, ``dma_queue``
+     - The bridge's hold rule, and SLVERR and DECERR on reads and writes
+     -
+   * - APB host registers and the DMI window
+     - ``apb_registers``, ``reset_skew``, ``qchannel_clusters``
+     - Reset values, writes, PSLVERR cases, ``QSTATE`` and the DMI wait
+       state
+     -
+   * - Mesh
+     - ``mesh_traffic``, ``mesh_vector``, ``mesh_drain``,
+       ``mesh_drain_loads``, ``mesh_read_stall``
+     - Traffic between every pair of clusters and the memory tile, and
+       word requests passing a blocked burst on the other VC
+     -
+   * - L2 and instruction refill over the mesh
+     - ``mesh_fetch``, ``mesh_dma``, ``icache_code``, ``reset_refill``
+     - Data and code in L2, every cluster refilling the same lines at once
+     -
+
+Five of the tests above were written for this table. ``access_map`` runs
+hart 0 alone, ``icache_code`` and ``barrier_rules`` cores 0 and 1 of
+cluster 0, and ``pmp_user`` hart 0 in user mode under the four PMP entries
+and then in machine mode for a locked entry, MPRV and ``mstatus.VS``. All
+four are compared with the reference in lockstep. ``access_map`` and
+``pmp_user`` go on committing for 24,000 instructions before they end, so
+that a store seen only in the RTL is old enough for the lockstep check to
+report it (see Comparison with the reference model). ``icache_code``
+reaches the rewritten routine through a register after a barrier, so the
+core cannot have fetched it before the ``FLUSH`` write.
+``qchannel_drain_limit`` runs the ``qchannel`` program with every write
+response held, so that the drain cannot end, and fails unless the request
+is denied 4096 to 4112 cycles after QREQn falls, ``QSTATE`` shows the deny,
+and the cluster goes on without a reboot. On seeds 1 to 3 of the small build
+the deny came 4097 cycles after the fall (``make test-top-small`` with
+``TOP_SEED`` 1 to 3). ``access_map`` fails and is a known issue
+(see the README).
+
 Formal proofs
 -------------
 
