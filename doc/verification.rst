@@ -1975,7 +1975,7 @@ in the Tests section says otherwise.
      - Every width in every memory, loads and stores past the end of each
        memory, to a missing cluster and to unmapped space, narrow
        peripheral accesses, fetches outside L2 and DRAM, and accesses to a
-       stopped cluster
+       cluster held by its Q-channel
      -
    * - Memory ordering
      - ``ordering``, ``mesh_order``, ``fence_vector_store``, ``tiles``
@@ -2041,7 +2041,7 @@ in the Tests section says otherwise.
        ``reset_qchannel_ndmreset``, ``reset_qchannel_in_ndmreset``,
        ``reset_idle_cluster``
      - Pulses in mid-traffic and in mid-refill, stale responses absorbed,
-       stops requested around the pulse, and an idle cluster serving the
+       Q-channel requests around the pulse, and an idle cluster serving the
        system bus after each reset
      -
    * - Boot and ``FETCH_EN``
