@@ -2091,7 +2091,7 @@ in the Tests section says otherwise.
      - Data and code in L2, every cluster refilling the same lines at once
      -
 
-Five of the tests above were written for this table. ``access_map`` runs
+Five tests of the table are described only here. ``access_map`` runs
 hart 0 alone, ``icache_code`` and ``barrier_rules`` cores 0 and 1 of
 cluster 0, and ``pmp_user`` hart 0 in user mode under the four PMP entries
 and then in machine mode for a locked entry, MPRV and ``mstatus.VS``. All
@@ -2106,8 +2106,9 @@ response held, so that the drain cannot end, and fails unless the request
 is denied 4096 to 4112 cycles after QREQn falls, ``QSTATE`` shows the deny,
 and the cluster goes on without a reboot. On seeds 1 to 3 of the small build
 the deny came 4097 cycles after the fall (``make test-top-small`` with
-``TOP_SEED`` 1 to 3). ``access_map`` fails and is a known issue
-(see the README).
+``TOP_SEED`` 1 to 3). The five have run on seeds 1 to 3 of the small build
+only. ``access_map`` fails there and is a known issue (see the README), and
+the other four pass.
 
 Formal proofs
 -------------
