@@ -32,7 +32,7 @@ TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
-TOP_TESTS_RULES := access_map icache_code pmp_user barrier_rules
+TOP_TESTS_RULES := access_map icache_code pmp_user barrier_rules nlu_corners
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)

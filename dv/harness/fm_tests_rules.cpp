@@ -1,4 +1,4 @@
-// Top-level tests of the address map, protection, code changes and barrier rules
+// Top-level tests of the address map, protection, code changes, barrier rules and NLU special results
 #include "fm_test_util.h"
 
 namespace fmh {
@@ -27,11 +27,17 @@ std::string test_barrier_rules(Sim &sim, const Options &options) {
                       400000);
 }
 
+// Hart 0 alone: every NLU instruction on the special and corner inputs of the specification
+std::string test_nlu_corners(Sim &sim, const Options &options) {
+  return run_compared(sim, options, "top/nlu_corners", 1, "nlu_result", "nlu_result_end", 400000);
+}
+
 const RegisterTests registered({
     {"access_map", false, test_access_map},
     {"icache_code", false, test_icache_code},
     {"pmp_user", false, test_pmp_user},
     {"barrier_rules", false, test_barrier_rules},
+    {"nlu_corners", false, test_nlu_corners},
 });
 
 }  // namespace
