@@ -338,3 +338,10 @@ top-level tests and missed coverage checks are listed in
   one without the peripheral hole passed. Whether the write reaches anything
   cannot be seen at the ports. The test has not run on the large build, and it is
   listed for both builds in `dv/tests/known_failures.txt`.
+- `nlu_corners` fails on the small build on seeds 1 to 3. `vrecmul.vx` with
+  v = 2 and sum = 1 gives `0xFFFE`, in the design and in the reference model
+  alike, while the special results of the interface specification give
+  `0xFFFF` for every v / sum of 2 or more. Either the model and the RTL or
+  the specification must change. Every other special result that the test
+  checks matches the specification. The test has not run on the large
+  build, and it is listed for both builds in `dv/tests/known_failures.txt`.
