@@ -1961,11 +1961,17 @@ in the Tests section says otherwise.
        all-equal and dominant rows
      -
    * - NLU ``vrsqrt.v``, ``vrsqrtmul.vx``, ``vgelu.v``
-     - ``vector_ops``, ``random_N``
+     - ``vector_ops``, ``random_N``, ``nlu_corners``
      - Random operands with an edge value in every eighth word, bit-exact
-       against the model
-     - Breakpoints, saturation and zero variance: unit only (``make
-       test-nlu``, ``make test-nlu-accuracy``)
+       against the model, and the GELU breakpoints, zero variance and the
+       leading one in bit 31
+     -
+   * - NLU special results
+     - ``nlu_corners``
+     - Every row of the special results table of the Interface
+       specification, checked against the table itself
+     - Fails for ``vrecmul.vx`` with a quotient of exactly 2 (README,
+       Known issues)
    * - Softmax and GEMM targets
      - ``softmax_target``, ``gemm_target`` (large build)
      - 256 cycles per row, 75% of peak MACs
@@ -2091,7 +2097,7 @@ in the Tests section says otherwise.
      - Data and code in L2, every cluster refilling the same lines at once
      -
 
-Five tests of the table are described only here. ``access_map`` runs
+Six tests of the table are described only here. ``access_map`` runs
 hart 0 alone, ``icache_code`` and ``barrier_rules`` cores 0 and 1 of
 cluster 0, and ``pmp_user`` hart 0 in user mode under the four PMP entries
 and then in machine mode for a locked entry, MPRV and ``mstatus.VS``. All
@@ -2100,15 +2106,18 @@ four are compared with the reference in lockstep. ``access_map`` and
 that a store seen only in the RTL is old enough for the lockstep check to
 report it (see Comparison with the reference model). ``icache_code``
 reaches the rewritten routine through a register after a barrier, so the
-core cannot have fetched it before the ``FLUSH`` write.
+core cannot have fetched it before the ``FLUSH`` write. ``nlu_corners``
+runs hart 0 alone over the breakpoints and ends of every NLU instruction,
+in lockstep, and then checks each special result against the value that
+the Interface specification gives for it.
 ``qchannel_drain_limit`` runs the ``qchannel`` program with every write
 response held, so that the drain cannot end, and fails unless the request
 is denied 4096 to 4112 cycles after QREQn falls, ``QSTATE`` shows the deny,
 and the cluster goes on without a reboot. On seeds 1 to 3 of the small build
 the deny came 4097 cycles after the fall (``make test-top-small`` with
-``TOP_SEED`` 1 to 3). The five have run on seeds 1 to 3 of the small build
-only. ``access_map`` fails there and is a known issue (see the README), and
-the other four pass.
+``TOP_SEED`` 1 to 3). The six have run on seeds 1 to 3 of the small build
+only. ``access_map`` and ``nlu_corners`` fail there and are known issues
+(see the README), and the other four pass.
 
 Formal proofs
 -------------
