@@ -413,8 +413,6 @@ module fm_core_csr
           hpm_r[counter] <= hpm_r[counter] + 32'd1;
       end
 
-      if (i_posted_err) mip_posted_r <= 1'b1;
-
       if (write) begin
         unique casez (i_addr)
           CSR_VSTART: vstart_r <= VSTART_W'(wdata & 32'(VLEN - 1));
@@ -443,7 +441,7 @@ module fm_core_csr
             mcause_code_r <= wdata[4:0];
           end
           CSR_MTVAL: mtval_r <= wdata;
-          CSR_MIP: mip_posted_r <= wdata[16];
+          CSR_MIP: if (!wdata[16]) mip_posted_r <= 1'b0;
           CSR_PMPCFG0: begin
             for (int region = 0; region < 4; region++) begin
               if (!pmp_cfg_r[region][7]) pmp_cfg_r[region] <= legal_cfg(wdata[8*region+:8]);
@@ -467,6 +465,10 @@ module fm_core_csr
           default: ;
         endcase
       end
+
+      // A failed store wins over a clearing write in the same cycle, so
+      // no failure is lost. Software can never set the bit.
+      if (i_posted_err) mip_posted_r <= 1'b1;
 
       // Vector state from write-back
       if (i_vset) begin
@@ -532,6 +534,10 @@ module fm_core_csr
   a_minstret_low_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       minstret_low_full_r == (minstret_r[31:0] == '1));
+
+  // A failed store always leaves local interrupt 16 pending
+  a_posted_err_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_posted_err |=> mip_posted_r);
 `endif
 
 endmodule
