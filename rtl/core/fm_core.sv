@@ -141,6 +141,7 @@ module fm_core
 
   // CSR unit outputs
   logic [1:0] priv;
+  logic tw;
   logic [1:0] data_priv;
   logic [3:0][7:0] pmp_cfg;
   logic [3:0][31:0] pmp_addr;
@@ -242,6 +243,7 @@ module fm_core
   fm_core_decode u_decode (
       .i_insn(id_insn),
       .i_priv(priv),
+      .i_tw  (tw),
       .o_ctrl(scalar_ctrl)
   );
 
@@ -881,6 +883,7 @@ module fm_core
       .i_retire(retire_count),
       .i_events(events),
       .o_priv(priv),
+      .o_tw(tw),
       .o_data_priv(data_priv),
       .o_pmp_cfg(pmp_cfg),
       .o_pmp_addr(pmp_addr)

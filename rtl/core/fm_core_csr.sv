@@ -69,6 +69,7 @@ module fm_core_csr
 
     // Privilege and protection
     output logic [1:0]       o_priv,
+    output logic             o_tw,
     output logic [1:0]       o_data_priv,
     output logic [3:0][ 7:0] o_pmp_cfg,
     output logic [3:0][31:0] o_pmp_addr
@@ -517,6 +518,7 @@ module fm_core_csr
   assign o_step = dcsr_step_r;
   assign o_ebreak_debug = (priv_r == PRIV_M) ? dcsr_ebreakm_r : dcsr_ebreaku_r;
   assign o_priv = priv_r;
+  assign o_tw = tw_r;
   assign o_data_priv = (mprv_r && priv_r == PRIV_M) ? mpp_r : priv_r;
   assign o_pmp_cfg = pmp_cfg_r;
   assign o_pmp_addr = pmp_addr_r;

@@ -5,6 +5,7 @@ module fm_core_decode
 (
     input  logic  [31:0] i_insn,
     input  logic  [ 1:0] i_priv,
+    input  logic         i_tw,
     output ctrl_t        o_ctrl
 );
 
@@ -182,7 +183,7 @@ module fm_core_decode
             end
             12'h105: begin
               o_ctrl.op = OP_WFI;
-              if (i_priv != PRIV_M) illegal = 1'b1;
+              if (i_priv != PRIV_M && i_tw) illegal = 1'b1;
             end
             default: illegal = 1'b1;
           endcase
