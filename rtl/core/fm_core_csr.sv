@@ -77,7 +77,7 @@ module fm_core_csr
 
   localparam int VLEN = LANES * LANE_VREG_BITS;
   localparam logic [31:0] MISA = 32'h4010_1105;
-  localparam logic [31:0] MIE_MASK = 32'hFFFF_0888;
+  localparam logic [31:0] MIE_MASK = 32'h0001_0800;
   localparam logic [8:0] COUNTER_MASK = 9'h1FD;
   localparam int HPM_COUNTERS = 6;
 
