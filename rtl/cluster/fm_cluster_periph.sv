@@ -120,10 +120,13 @@ module fm_cluster_periph
       local_core_r <= grant_index;
       local_rsp_r <= '0;
       o_icache_flush <= 1'b0;
+      // A read of FLUSH returns zero and a write of MISSES is dropped
       if (accept && slave == SLAVE_ICACHE) begin
-        if (selected.we && selected.addr[11:0] == 12'h000) o_icache_flush <= 1'b1;
-        else if (!selected.we && selected.addr[11:0] == 12'h004) local_rsp_r.rdata <= misses_r;
-        else if (selected.addr[11:0] != 12'h000 || !selected.we) local_rsp_r.err <= 1'b1;
+        unique case (selected.addr[11:0])
+          12'h000: if (selected.we) o_icache_flush <= 1'b1;
+          12'h004: if (!selected.we) local_rsp_r.rdata <= misses_r;
+          default: local_rsp_r.err <= 1'b1;
+        endcase
       end else if (accept && slave == SLAVE_NONE) begin
         local_rsp_r.err <= 1'b1;
       end
