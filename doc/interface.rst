@@ -485,7 +485,9 @@ Cluster peripheral registers
 
 The peripheral window at ``0x1F00_0000`` is private to each cluster. Every
 register is 32 bits. Registers marked per core are banked, so each core
-sees its own copy at the same address.
+sees its own copy at the same address. In all three blocks below, reads of
+write-only registers return zero and writes to read-only registers are
+ignored. Only an unmapped offset is answered with an error.
 
 Event and barrier unit (``0x1F00_0000``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -568,9 +570,6 @@ Event and barrier unit (``0x1F00_0000``)
 
 An event that arrives in the same cycle as a write that clears its
 ``EVT_STATUS`` bit leaves the bit set.
-
-Reads of write-only registers return zero and writes to read-only
-registers are ignored. Only an unmapped offset is answered with an error.
 
 A barrier releases in the cycle in which its last participant arrives. A
 core that arrives twice before the release counts once. Writing
@@ -810,7 +809,10 @@ tests depend on them:
   ``mstatus.SD`` follows it.
 * WFI in user mode is legal while ``mstatus.TW`` is 0 and illegal while it
   is 1.
-* ``mip`` bit 16 can be cleared by software but not set.
+* ``mip`` bit 16 can be cleared by software but not set. A posted store
+  that fails in the same cycle as a write that clears the bit leaves it
+  set, so no failure is lost.
+* Only bits 11 and 16 of ``mie`` can be written. Its other bits read zero.
 * Local interrupt 16 has priority over the machine external interrupt.
 * A pending enabled interrupt, which cancels a wait load, is one that
   would be taken: its ``mie`` bit is set and, in machine mode,
