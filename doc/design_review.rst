@@ -715,6 +715,66 @@ list in the README repeats every row that is not yet covered.
        (``o_pready`` low through the reset)
      - passes on the small build, seeds 1 to 5; ``reset_skew`` sees the
        held read complete in E+1.
+   * - R-37
+     - ``csrw mip`` or ``csrs mip`` with bit 16 set sets the bit, so
+       software raises local interrupt 16 without a failed store. A
+       clearing write in the same cycle as a failed store also drops the
+       failure.
+     - minor
+     - A write to ``mip`` can only clear bit 16. A failed store in the same
+       cycle as a clearing write leaves the bit set, as an event does in
+       ``EVT_STATUS``. ``a_posted_err_kept`` in ``fm_core_csr`` checks that
+       every failure leaves the bit pending.
+     - ``make test-core``: ``mip_local16`` (``csrw``, ``csrs``, ``csrrw``
+       and ``csrrs`` with bit 16 set, with the bit clear and set by a
+       failed store, then ``csrc`` and ``csrw`` clearing it)
+     - passes on seeds 1 to 3 and on the reference model. The RTL before
+       the fix fails its first check on every seed.
+   * - R-38
+     - WFI in user mode with ``mstatus.TW`` clear raises an
+       illegal-instruction exception, although the interface specification
+       makes it legal.
+     - minor
+     - The CSR unit hands ``mstatus.TW`` to the decoder, which makes WFI
+       illegal only in user mode with TW set. A legal WFI in user mode
+       sleeps and wakes as one in machine mode does. TW and the privilege
+       both come from registers, and a CSR write or MRET flushes the
+       younger instructions, so the decoder never sees a stale value.
+     - ``make test-core``: ``wfi_user`` (a WFI in user mode woken by the
+       external interrupt), and ``trap_illegal`` for TW set
+     - passes on seeds 1 to 3 and on the reference model. The RTL before
+       the fix traps at the WFI on every seed. The test accepts ``mepc`` at
+       the WFI or after it, because the standalone reference model takes an
+       interrupt that wakes a WFI at the WFI itself. The core's ``mepc``
+       after a wake is checked in machine mode by ``wfi_irq_boundary``.
+   * - R-39
+     - ``mie`` keeps bits 3, 7 and 17 to 31, although the core has no
+       interrupt behind them and the reference model keeps only bits 11
+       and 16.
+     - minor
+     - Only bits 11 and 16 of ``mie`` can be written, and the others read
+       zero. The interface specification now says so.
+     - ``make test-core``: ``mie_bits`` (all ones written and read back,
+       and each set and clear form)
+     - passes on seeds 1 to 3 and on the reference model. The RTL before
+       the fix fails its first check on every seed.
+   * - R-40
+     - The instruction-cache control block answers a read of ``FLUSH`` and
+       a write of ``MISSES`` with an error, so the core takes an access
+       fault where the event unit and the DMA would return zero or ignore
+       the write.
+     - minor
+     - The block follows the rule of the other two: a read of ``FLUSH``
+       returns zero, a write of ``MISSES`` is ignored, and only an
+       unmapped offset is an error. The interface specification now gives
+       the rule once, for every cluster peripheral block.
+     - none kept. No unit bench runs programs against
+       ``fm_cluster_periph``, and no top-level test reads ``FLUSH`` or
+       writes ``MISSES``.
+     - not covered by a kept test. A one-off bench of the block alone saw
+       a read of ``FLUSH`` and a write of ``MISSES`` answered without an
+       error and offsets ``0x2008`` and ``0x3000`` with one. The RTL before
+       the fix answered the first two with an error.
 
 The separable switch allocation of the router was reviewed from a written
 proposal against the RTL, the router proofs and the bench, with a cycle
@@ -828,6 +888,10 @@ The registered block reset of every unit and the hold of the cluster reset
 during a pending stop were reviewed from a written proposal against the
 interface specification, the RTL and the top-level harness, without
 simulation, and R-33 to R-36 came out of that review.
+
+The interface specification was read against the RTL without simulation,
+and R-37 to R-40 came out of that reading. The reference model already
+followed the specification in all four cases.
 
 The core's registered data request and the per-unit reset registers were
 reviewed from a written proposal against the interface specification, the
