@@ -69,6 +69,7 @@ module fm_core_csr
 
     // Privilege and protection
     output logic [1:0]       o_priv,
+    output logic             o_tw,
     output logic [1:0]       o_data_priv,
     output logic [3:0][ 7:0] o_pmp_cfg,
     output logic [3:0][31:0] o_pmp_addr
@@ -76,7 +77,7 @@ module fm_core_csr
 
   localparam int VLEN = LANES * LANE_VREG_BITS;
   localparam logic [31:0] MISA = 32'h4010_1105;
-  localparam logic [31:0] MIE_MASK = 32'hFFFF_0888;
+  localparam logic [31:0] MIE_MASK = 32'h0001_0800;
   localparam logic [8:0] COUNTER_MASK = 9'h1FD;
   localparam int HPM_COUNTERS = 6;
 
@@ -413,8 +414,6 @@ module fm_core_csr
           hpm_r[counter] <= hpm_r[counter] + 32'd1;
       end
 
-      if (i_posted_err) mip_posted_r <= 1'b1;
-
       if (write) begin
         unique casez (i_addr)
           CSR_VSTART: vstart_r <= VSTART_W'(wdata & 32'(VLEN - 1));
@@ -443,7 +442,7 @@ module fm_core_csr
             mcause_code_r <= wdata[4:0];
           end
           CSR_MTVAL: mtval_r <= wdata;
-          CSR_MIP: mip_posted_r <= wdata[16];
+          CSR_MIP: if (!wdata[16]) mip_posted_r <= 1'b0;
           CSR_PMPCFG0: begin
             for (int region = 0; region < 4; region++) begin
               if (!pmp_cfg_r[region][7]) pmp_cfg_r[region] <= legal_cfg(wdata[8*region+:8]);
@@ -467,6 +466,10 @@ module fm_core_csr
           default: ;
         endcase
       end
+
+      // A failed store wins over a clearing write in the same cycle, so
+      // no failure is lost. Software can never set the bit.
+      if (i_posted_err) mip_posted_r <= 1'b1;
 
       // Vector state from write-back
       if (i_vset) begin
@@ -515,6 +518,7 @@ module fm_core_csr
   assign o_step = dcsr_step_r;
   assign o_ebreak_debug = (priv_r == PRIV_M) ? dcsr_ebreakm_r : dcsr_ebreaku_r;
   assign o_priv = priv_r;
+  assign o_tw = tw_r;
   assign o_data_priv = (mprv_r && priv_r == PRIV_M) ? mpp_r : priv_r;
   assign o_pmp_cfg = pmp_cfg_r;
   assign o_pmp_addr = pmp_addr_r;
@@ -532,6 +536,10 @@ module fm_core_csr
   a_minstret_low_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       minstret_low_full_r == (minstret_r[31:0] == '1));
+
+  // A failed store always leaves local interrupt 16 pending
+  a_posted_err_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_posted_err |=> mip_posted_r);
 `endif
 
 endmodule
