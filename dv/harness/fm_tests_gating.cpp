@@ -15,7 +15,7 @@ constexpr const char *kGatingTable = "syn/fm_gating_bits.tsv";
 constexpr const char *kAlwaysOn = "i_clk";
 constexpr double kGatedTarget = 0.95;
 constexpr uint64_t kReleaseTarget = 8;
-constexpr uint64_t kSettleCycles = 400;
+constexpr uint64_t kSleepLimit = 20000;
 constexpr uint64_t kQuietCycles = 64;
 constexpr uint64_t kWindowCycles = 2000;
 
@@ -160,7 +160,6 @@ void start_barrier(Sim &sim, ProgramRun &run, BarrierRun &state) {
         return true;
       },
       400000, "every core of cluster 0 to mark itself ready");
-  sim.run(kSettleCycles);
 
   state.table = read_table(kBuild.name);
   match_table(state.table, 0);
@@ -170,6 +169,28 @@ void start_barrier(Sim &sim, ProgramRun &run, BarrierRun &state) {
     state.gate_index.push_back(index);
     state.gate_bits.push_back(state.table.bits.at(gates[index].domain));
   }
+
+  // A core can still be fetching the code of its wait from DRAM after it
+  // marks itself ready, so we wait until every core gate has been shut for
+  // a stretch rather than for a fixed time
+  std::vector<size_t> cores;
+  for (size_t k = 0; k < state.gate_index.size(); ++k) {
+    if (gates[state.gate_index[k]].domain.find("u_core_gate") != std::string::npos) cores.push_back(k);
+  }
+  std::vector<uint64_t> last_ticks(cores.size(), 0);
+  uint64_t quiet = 0;
+  sim.wait(
+      [&] {
+        bool shut = true;
+        for (size_t i = 0; i < cores.size(); ++i) {
+          const uint64_t ticks = gates[state.gate_index[cores[i]]].ticks;
+          if (ticks != last_ticks[i]) shut = false;
+          last_ticks[i] = ticks;
+        }
+        quiet = shut ? quiet + 1 : 0;
+        return quiet >= kQuietCycles;
+      },
+      kSleepLimit, "every core gate of cluster 0 to stay shut after the cores marked themselves ready");
 }
 
 std::vector<uint64_t> tick_snapshot(const BarrierRun &state) {
