@@ -775,6 +775,17 @@ list in the README repeats every row that is not yet covered.
        a read of ``FLUSH`` and a write of ``MISSES`` answered without an
        error and offsets ``0x2008`` and ``0x3000`` with one. The RTL before
        the fix answered the first two with an error.
+   * - R-41
+     - The special-results table of the interface specification gives
+       0xFFFF for ``vrecmul.vx`` whenever v / sum >= 2, but its own steps
+       give 0xFFFE for v = 2 and sum = 1, and the RTL and the reference
+       model follow the steps.
+     - minor
+     - The steps decide, and the table now says that a quotient near 2
+       can come out a code or two under 0xFFFF.
+     - top-level ``nlu_corners`` (every special result of the table,
+       including v = 2 with sum = 1)
+     - passes on the small build, seeds 1 to 3.
 
 The separable switch allocation of the router was reviewed from a written
 proposal against the RTL, the router proofs and the bench, with a cycle
@@ -874,6 +885,7 @@ gating, and a reset in mid-traffic.
      - ``make test-top-small`` (every store compared in lockstep, remote
        vector stores in ``mesh_vector`` and ``serial_store``)
      - passes
+
 The full-rate request path of the load-store unit (eight rows, four-entry
 lane queues and the follow start) was reviewed from a written proposal
 against the RTL and the proposal's cycle traces, without simulation, and

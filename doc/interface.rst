@@ -1397,7 +1397,9 @@ Special cases
    * - ``vrecmul.vx`` with sum = 0
      - 0xFFFF for every v, including v = 0
    * - ``vrecmul.vx`` with v / sum >= 2
-     - 0xFFFF
+     - 0xFFFF, except near a quotient of 2, where the steps above can give
+       a code or two less (0xFFFE for v = 2 and sum = 1, because the table
+       value for a mantissa of 1.0 is 0xFFFE)
    * - ``vrsqrt.v`` with v = 0
      - 0xFFFF_FFFF
    * - ``vrsqrtmul.vx`` with var = 0

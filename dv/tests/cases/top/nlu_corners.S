@@ -151,8 +151,9 @@ main:
   expect_half 12, 3, 0x7FFF, 21
   expect_half 12, 4, 0x8000, 22
 
-  # A quotient of exactly 2 (v = 2, sum = 1) saturates as well
-  expect_half 5, 2, 0xFFFF, 30
+  # A quotient of exactly 2 (v = 2, sum = 1) stays one code under
+  # saturation, because the reciprocal of 1.0 is 0xFFFE in the table
+  expect_half 5, 2, 0xFFFE, 30
 
   li a0, 0
   j fm_exit
