@@ -329,19 +329,3 @@ top-level tests and missed coverage checks are listed in
   response can wait up to four cycles per flit behind a request of its own
   port, within the allocator's proven bound of 20 cycles, and the response
   bandwidth under request traffic is not measured (design review R-29).
-- `access_map` fails on the small build on seeds 1 to 3. A core store to an
-  unmapped offset of the peripheral window (`0x1F00_3000`) takes its store
-  access fault in the design as in the reference model, but the core's store
-  trace reports the store as performed, so the lockstep comparison reports a
-  store seen only in the RTL. A copy of the program with `0x1F00_0024` (a
-  hole in the event unit's registers) in its place failed the same way, and
-  one without the peripheral hole passed. Whether the write reaches anything
-  cannot be seen at the ports. The test has not run on the large build, and it is
-  listed for both builds in `dv/tests/known_failures.txt`.
-- `nlu_corners` fails on the small build on seeds 1 to 3. `vrecmul.vx` with
-  v = 2 and sum = 1 gives `0xFFFE`, in the design and in the reference model
-  alike, while the special results of the interface specification give
-  `0xFFFF` for every v / sum of 2 or more. Either the model and the RTL or
-  the specification must change. Every other special result that the test
-  checks matches the specification. The test has not run on the large
-  build, and it is listed for both builds in `dv/tests/known_failures.txt`.
