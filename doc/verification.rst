@@ -1861,7 +1861,7 @@ feature misbehaves, either by itself or through the reference model. The
 last column is marked where no top-level test shows the feature (none), or
 where only a unit testbench or a proof does (unit only), with the evidence
 that exists. Every test in the table runs on both builds unless its entry
-in the Tests section says otherwise.
+in the Tests section or the paragraph after the table says otherwise.
 
 .. list-table:: Features and their top-level tests
    :header-rows: 1
@@ -2135,9 +2135,13 @@ response held, so that the drain cannot end, and fails unless the request
 is denied 4096 to 4112 cycles after QREQn falls, ``QSTATE`` shows the deny,
 and the cluster goes on without a reboot. On seeds 1 to 3 of the small build
 the deny came 4097 cycles after the fall (``make test-top-small`` with
-``TOP_SEED`` 1 to 3). The six have run on seeds 1 to 3 of the small build
-only. ``access_map`` and ``nlu_corners`` fail there and are known issues
-(see the README), and the other four pass.
+``TOP_SEED`` 1 to 3). The six pass on seeds 1 to 3 of the small build.
+Like the other tests of logic that each hart or cluster has once, they run
+on the large build only in ``make test-top-release``. ``access_map`` first
+failed on a store to an unmapped peripheral offset, which the store trace
+shows and the reference model had dropped. The model now keeps such a store
+in its store stream, as the trace does. ``nlu_corners`` first failed on
+``vrecmul.vx`` with v = 2 and sum = 1 (design review R-41).
 
 Formal proofs
 -------------
