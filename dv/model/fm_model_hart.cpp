@@ -270,6 +270,7 @@ void Hart::reset(uint32_t pc) {
   pmpcfg_.fill(0);
   pmpaddr_.fill(0);
   reservation_valid_ = false;
+  wfi_waiting_ = false;
   std::fill(vregs.begin(), vregs.end(), 0);
   vl = 0;
   vtype = 0x80000000u;
@@ -349,8 +350,11 @@ fm_step_status_t Hart::step_once(fm_commit_t &commit) {
     return commit.status;
   }
 
-  // Interrupts
-  const int irq = pending_interrupt();
+  // Interrupts. A WFI that waited completes before the interrupt that ends
+  // the wait is taken, so mepc points past it.
+  const bool waking = wfi_waiting_;
+  wfi_waiting_ = false;
+  const int irq = waking ? -1 : pending_interrupt();
   if (irq >= 0) {
     const uint32_t cause = kInterruptFlag | static_cast<uint32_t>(irq);
     take_trap(cause, 0, pc_);
@@ -694,7 +698,10 @@ void Hart::execute_system(uint32_t insn, fm_commit_t &commit) {
       }
       case 0x105: {  // wfi
         if (priv_ == kPrivU && (mstatus_ & kMstatusTw)) throw illegal;
-        if ((mip() & mie_) == 0) throw Stall{};
+        if ((mip() & mie_) == 0) {
+          wfi_waiting_ = true;
+          throw Stall{};
+        }
         return;
       }
       default:

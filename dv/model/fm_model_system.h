@@ -147,6 +147,7 @@ class Hart {
   bool timed_value_valid_ = false;
   uint32_t timed_value_ = 0;
   bool timed_used_ = false;
+  bool wfi_waiting_ = false;
 
   // LR/SC reservation, one word per hart
   bool reservation_valid_ = false;

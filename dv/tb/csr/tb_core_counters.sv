@@ -105,6 +105,7 @@ module tb_core_counters;
       .i_retire        (retire),
       .i_events        (events),
       .o_priv          (priv),
+      .o_tw            (),
       .o_data_priv     (data_priv),
       .o_pmp_cfg       (pmp_cfg),
       .o_pmp_addr      (pmp_addr)

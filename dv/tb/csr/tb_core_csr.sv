@@ -93,6 +93,7 @@ module tb_core_csr;
       .i_retire        (retire),
       .i_events        (6'd0),
       .o_priv          (priv),
+      .o_tw            (),
       .o_data_priv     (data_priv),
       .o_pmp_cfg       (pmp_cfg),
       .o_pmp_addr      (pmp_addr)

@@ -30,20 +30,15 @@ back:
   fm_check s8, FM_CAUSE_EXTERNAL_IRQ, 2
   fm_check s6, FM_CAUSE_ECALL_U, 3
   la t0, after_wfi
-  beq s7, t0, 1f
-  la t0, user
   fm_check_reg s7, t0, 4
-1:
 
   mv ra, s11
   li a0, 0
   ret
 
   # The interrupt is counted and then disabled, because the line stays high.
-  # The core takes it after the WFI. The reference model's runner raises
-  # the interrupt between two steps of the waiting hart, so the model takes
-  # it at the WFI. Both resume at the ecall. Any trap other than that ecall
-  # ends the test.
+  # It is taken after the WFI, and the handler resumes at the ecall. Any
+  # trap other than that ecall ends the test.
   .align 2
 handler:
   csrr t0, mcause
