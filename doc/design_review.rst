@@ -768,13 +768,11 @@ list in the README repeats every row that is not yet covered.
        returns zero, a write of ``MISSES`` is ignored, and only an
        unmapped offset is an error. The interface specification now gives
        the rule once, for every cluster peripheral block.
-     - none kept. No unit bench runs programs against
-       ``fm_cluster_periph``, and no top-level test reads ``FLUSH`` or
-       writes ``MISSES``.
-     - not covered by a kept test. A one-off bench of the block alone saw
-       a read of ``FLUSH`` and a write of ``MISSES`` answered without an
-       error and offsets ``0x2008`` and ``0x3000`` with one. The RTL before
-       the fix answered the first two with an error.
+     - top-level ``register_rules`` (a read of ``FLUSH`` and a write of
+       ``MISSES``, compared with the reference model in lockstep)
+     - passes on the small build, seeds 1 to 3. The RTL before the fix
+       fails it on every seed with an access fault on the read of
+       ``FLUSH``.
    * - R-41
      - The special-results table of the interface specification gives
        0xFFFF for ``vrecmul.vx`` whenever v / sum >= 2, but its own steps
@@ -903,7 +901,9 @@ simulation, and R-33 to R-36 came out of that review.
 
 The interface specification was read against the RTL without simulation,
 and R-37 to R-40 came out of that reading. The reference model already
-followed the specification in all four cases.
+followed the specification in all four cases. R-41 came out of the
+top-level test of the NLU's special results, which was written from the
+specification without the RTL.
 
 The core's registered data request and the per-unit reset registers were
 reviewed from a written proposal against the interface specification, the
