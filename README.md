@@ -148,11 +148,11 @@ those of the specification.
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 45,933 cells, worst +446.6 ps slow corner, +1006.6 ps fast corner | `make synth SYN_TOP=fm_core` |
+| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner | `make synth SYN_TOP=fm_core` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 405,226 cells, worst +251.4 ps slow corner, +1327.7 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
 | `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
-| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,105,315 cells and 134 macros, worst +157.1 ps slow corner (a core's fetch address), +1161.9 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`) | `make synth SYN_TOP=fm_cluster` |
-| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +642.7 ps slow corner (in the memory tile's link receiver), paths through the cluster models +646.3 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`) | `make synth SYN_TOP=fm_top` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,105,315 cells and 134 macros, worst +157.1 ps slow corner (a core's fetch address), +1161.9 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`); measured on the RTL before the fixes of design review R-37 to R-40 (the core's CSR unit and decoder, the cluster's peripheral block), and not run again since | `make synth SYN_TOP=fm_cluster` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +642.7 ps slow corner (in the memory tile's link receiver), paths through the cluster models +646.3 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`); measured on the RTL before the fixes of design review R-37 to R-40 (the core's CSR unit and decoder, the cluster's peripheral block), and not run again since | `make synth SYN_TOP=fm_top` |
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
@@ -162,11 +162,12 @@ those of the specification.
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
 | `fm_dma` layout | same | 44,182 cells and 4 macros, 7,399 um2, setup +121.7 / +1111.9 ps, hold +59.0 / +34.7 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_dma` |
-| `fm_core` layout | same | 44,088 cells, 6,008 um2, setup +23.0 / +874.9 ps, hold +66.1 / +44.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_core` |
-| `fm_icache` layout, and the parts `fm_vlane` and `fm_vlsu` | same | not run | `make pnr` |
+| `fm_core` layout | same | 44,088 cells, 6,008 um2, setup +23.0 / +874.9 ps, hold +66.1 / +44.9 ps, no DRC violation, no hold buffer, on the RTL before the `mip`, `mie` and user-mode WFI fixes (design review R-37 to R-39), which changed the CSR unit and the decoder and have not been laid out | `make pnr PNR_TOP=fm_core` |
+| `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
+| `fm_icache` layout, and the part `fm_vlane` | same | not run | `make pnr` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
 | Small-build netlist from an all-X start leaves reset with every control output known | pass | not run: Icarus passed 13 GB while reading the netlist (about 1.5 million cells) | `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq` and `fm_tcdm_bank` (the other 4 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 3 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.8% of line points and 98.2% of branch points in total, every unit at 96.7% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
@@ -220,9 +221,10 @@ the range over every clock pin of the unit:
 | `fm_dma` | 240.2 to 299.8 ps | 151.4 to 183.7 ps |
 | `fm_core` | 220.5 to 253.7 ps | 131.7 to 154.7 ps |
 | `fm_router` | 317.6 to 433.7 ps | 167.1 to 224.1 ps |
+| `fm_vlsu` | 222.3 to 273.2 ps | 134.2 to 170.5 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on the nine routed netlists there are so far, and each
+netlist. It passes on the ten routed netlists there are so far, and each
 unit's bench also passes on its synthesized netlist (`make gls-reset
 GLS_TOP=<unit> GLS_PARAMS=`).
 
