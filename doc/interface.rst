@@ -16,27 +16,32 @@ One RTL serves two builds, selected by the ``SMALL`` parameter of ``fm_top``.
    * - Parameter
      - Large (``SMALL = 0``)
      - Small (``SMALL = 1``)
-   * - Mesh
+   * - Mesh (``MESH_Y`` x ``MESH_X``)
      - 2x2
      - 1x2
-   * - Clusters
+   * - Clusters (``CLUSTERS``)
      - 4
      - 2
-   * - Cores per cluster
+   * - Cores per cluster (``CORES``)
      - 4
      - 2
-   * - Lanes per core (VLEN)
+   * - Lanes per core, VLEN (``LANES``)
      - 4 (256 bits)
      - 2 (128 bits)
-   * - Shared memory per cluster
+   * - Shared memory per cluster (``BANKS`` x ``BANK_WORDS`` words)
      - 128 KiB in 32 banks
      - 32 KiB in 16 banks
-   * - L2
+   * - L2 (``L2_BYTES``)
      - 512 KiB
      - 128 KiB
    * - Instruction cache per cluster
      - 8 KiB, two-way
      - 8 KiB, two-way
+
+Each size is a parameter of ``fm_top`` whose default follows ``SMALL``, and
+an elaboration check rejects a set the RTL does not support. Only the two
+builds above are the product. The netlist reset check also synthesizes one
+reduced set, given in the section Netlist checks of Top-level verification.
 
 Cluster ``c`` sits at mesh position ``x = c mod 2``, ``y = c div 2``. The
 hart ID of core ``k`` in cluster ``c`` is ``c * cores_per_cluster + k``.

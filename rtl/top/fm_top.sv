@@ -7,7 +7,14 @@ module fm_top
   import fm_pkg::*;
 #(
     parameter bit SMALL = 1'b0,
-    localparam int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS
+    parameter int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS,
+    parameter int CORES = SMALL ? SMALL_CORES : LARGE_CORES,
+    parameter int LANES = SMALL ? SMALL_LANES : LARGE_LANES,
+    parameter int BANKS = SMALL ? SMALL_BANKS : LARGE_BANKS,
+    parameter int BANK_WORDS = SMALL ? SMALL_BANK_WORDS : LARGE_BANK_WORDS,
+    parameter int L2_BYTES = SMALL ? SMALL_L2_BYTES : LARGE_L2_BYTES,
+    parameter int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X,
+    parameter int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -77,13 +84,6 @@ module fm_top
     output logic [CLUSTERS-1:0] o_irq
 );
 
-  localparam int CORES = SMALL ? SMALL_CORES : LARGE_CORES;
-  localparam int LANES = SMALL ? SMALL_LANES : LARGE_LANES;
-  localparam int BANKS = SMALL ? SMALL_BANKS : LARGE_BANKS;
-  localparam int BANK_WORDS = SMALL ? SMALL_BANK_WORDS : LARGE_BANK_WORDS;
-  localparam int L2_BYTES = SMALL ? SMALL_L2_BYTES : LARGE_L2_BYTES;
-  localparam int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X;
-  localparam int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y;
   localparam int ROUTERS = MESH_X * MESH_Y;
   localparam int HARTS = CLUSTERS * CORES;
   localparam int VC_DEPTH = 4;
@@ -411,18 +411,42 @@ module fm_top
   assign o_qdeny = qdeny & {CLUSTERS{i_rst_n}};
   assign o_qactive = qactive & {CLUSTERS{i_rst_n}};
 
-`ifndef SYNTHESIS
-  // Every cluster has a router of its own
-  initial begin
-    assert (CLUSTERS == ROUTERS)
-    else $fatal(1, "fm_top needs one router per cluster");
+  // Supported configurations
+  // The network interface finds cluster c at x = c mod 2, y = c div 2, so a
+  // mesh is one router or two columns, with one router per cluster. The
+  // debug module needs two harts or more, the vector load-store unit a lane
+  // index, and a shared-memory bank or L2 bank below the macro size would be
+  // built from flops or miss the macro row select.
+  if (!(MESH_X == 1 && MESH_Y == 1) && !(MESH_X == 2 && MESH_Y inside {1, 2})) begin : g_bad_mesh
+    $error("fm_top supports a 1x1, 2x1 or 2x2 mesh");
+  end
+  if (CLUSTERS != ROUTERS) begin : g_bad_clusters
+    $error("fm_top needs one router per cluster");
+  end
+  if (CORES < 1 || CORES > MAX_CORES || HARTS < 2) begin : g_bad_cores
+    $error("fm_top needs 1 to 4 cores per cluster and 2 harts or more");
+  end
+  if (LANES != 2 && LANES != MAX_LANES) begin : g_bad_lanes
+    $error("fm_top supports 2 or 4 lanes");
+  end
+  if (BANKS < 2 || BANKS > 32 || (BANKS & (BANKS - 1)) != 0) begin : g_bad_banks
+    $error("fm_top needs a power-of-two bank count from 2 to 32");
+  end
+  if (BANK_WORDS < 512 || (BANK_WORDS & (BANK_WORDS - 1)) != 0 ||
+      BANKS * BANK_WORDS * 4 > int'(TCDM_CLUSTER_STRIDE)) begin : g_bad_bank_words
+    $error("fm_top needs power-of-two banks of 512 words or more");
+  end
+  if (!(L2_BYTES == 16 * 1024 || (L2_BYTES >= 128 * 1024 && L2_BYTES <= 8 * 1024 * 1024 &&
+        (L2_BYTES & (L2_BYTES - 1)) == 0))) begin : g_bad_l2
+    $error("fm_top supports an L2 of 16 KiB or a power of two from 128 KiB to 8 MiB");
   end
 
+`ifndef SYNTHESIS
   // Concurrent assertions are off from time zero until every reset register
   // holds a reset. Before that a unit's reset register may still hold its
   // random power-up value, and the unit's assertions would check random
   // state. Control types 4 and 3 are off and on, type 1 selects concurrent
-  // assertions, so the parameter checks above still run.
+  // assertions, so the units' immediate parameter checks still run.
   logic [ ROUTERS-1:0] router_reset_held;
   logic [CLUSTERS-1:0] cluster_reset_held;
 
