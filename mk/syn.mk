@@ -199,6 +199,12 @@ pnr-clean: syn-check
 # one, such as a unit's routed 6_final.v.
 GLS_TOP ?= fm_top
 GLS_PARAMS ?= $(if $(filter fm_top,$(GLS_TOP)),SMALL 1)
+
+# Icarus cannot hold the whole small build, so make gls-reduced runs the
+# reset check on a smaller whole block: one cluster of two cores on a
+# one-router mesh, with four shared-memory banks and the small build's other
+# sizes. Its netlist and results have folders of their own.
+GLS_REDUCED_PARAMS := SMALL 1 CLUSTERS 1 MESH_X 1 MESH_Y 1 BANKS 4
 GLS_BUILD := $(SYN_BUILD)/gls/$(GLS_TOP)_$(call syn_variant,$(GLS_PARAMS))
 gls_synth_netlist := $(call syn_results,$(GLS_TOP),$(GLS_PARAMS),rtl)/1_2_yosys.v
 GLS_NETLIST ?= $(gls_synth_netlist)
@@ -225,7 +231,7 @@ gls_routed_netlist = $(GLS_LAYOUT_DIR)/$(1)/$(call syn_variant,$(pnr_params_$(1)
 # Top parameters as name and value pairs, turned into overrides of bench $(2)
 gls_overrides = $(if $(1),-P$(2).$(word 1,$(1))=$(word 2,$(1)) $(call gls_overrides,$(wordlist 3,$(words $(1)),$(1)),$(2)))
 
-.PHONY: gls gls-netlist gls-reset gls-top gls-units
+.PHONY: gls gls-netlist gls-reset gls-reduced gls-top gls-units
 
 gls: gls-reset gls-top
 
@@ -251,6 +257,9 @@ gls-reset: $(filter $(gls_synth_netlist),$(GLS_NETLIST))
 	@! grep -E 'expects [0-9]+ bit|Unknown module' $(GLS_BUILD)/reset_$(gls_stage).build.log
 	timeout $(GLS_TIMEOUT) vvp -n $(GLS_BUILD)/reset_$(gls_stage).vvp | tee $(GLS_BUILD)/reset_$(gls_stage).log
 	@grep -q ': PASS$$' $(GLS_BUILD)/reset_$(gls_stage).log
+
+gls-reduced:
+	$(MAKE) --no-print-directory gls-reset GLS_TOP=fm_top GLS_PARAMS="$(GLS_REDUCED_PARAMS)"
 
 gls-units:
 	@failed=""; missing=""; \

@@ -3,8 +3,17 @@
 module tb_top_reset;
   import fm_pkg::*;
 
+  // The parameters of fm_top, so that a build's parameter list applies as
+  // it is. Only the cluster count shapes the ports.
   parameter bit SMALL = 1'b0;
-  localparam int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS;
+  parameter int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS;
+  parameter int CORES = SMALL ? SMALL_CORES : LARGE_CORES;
+  parameter int LANES = SMALL ? SMALL_LANES : LARGE_LANES;
+  parameter int BANKS = SMALL ? SMALL_BANKS : LARGE_BANKS;
+  parameter int BANK_WORDS = SMALL ? SMALL_BANK_WORDS : LARGE_BANK_WORDS;
+  parameter int L2_BYTES = SMALL ? SMALL_L2_BYTES : LARGE_L2_BYTES;
+  parameter int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X;
+  parameter int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y;
   localparam int RESET_CYCLES = 16;
   localparam int IDLE_CYCLES = 256;
 
