@@ -2730,8 +2730,114 @@ models it had taken 13.4 GB after two minutes, and 12.6 GB with cells
 written from their Liberty functions, and both runs were stopped there.
 So ``gls-reset`` has not run on the whole small build.
 
-``make gls-top`` does run on it, because its model keeps the hierarchy of
-the netlist. The flow synthesizes each cluster with its units kept apart
+The reset check can run on the whole block instead in a reduced set of
+sizes, with ``make gls-reduced``. The target passes
+``GLS_REDUCED_PARAMS`` of ``mk/syn.mk`` as ``GLS_PARAMS``, so the flow
+synthesizes ``fm_top`` at those sizes in a run folder of its own and the
+check writes its logs apart from the small build's. The same bench serves
+both, because it takes every parameter of ``fm_top`` and sizes its ports
+from ``CLUSTERS``.
+
+.. list-table:: Reduced set of the whole-block reset check
+   :header-rows: 1
+
+   * - Parameter
+     - Small build
+     - Reduced set
+   * - Mesh (``MESH_Y`` x ``MESH_X``)
+     - 1x2
+     - 1x1
+   * - Clusters
+     - 2
+     - 1
+   * - Cores per cluster, lanes per core
+     - 2, 2
+     - 2, 2
+   * - Shared memory per cluster
+     - 32 KiB in 16 banks
+     - 8 KiB in 4 banks
+   * - L2
+     - 128 KiB
+     - 128 KiB
+
+The reduced block is still the real ``fm_top`` with one unit of every kind:
+the router, the memory tile with the L2 and the AXI bridge, the host
+registers, the debug module, and a cluster with two cores and their vector
+units, the shared memory, the instruction cache, the DMA, the event unit
+with the power controller, and the network interface. Every unit takes its
+reset from its own reset register, wired as in the product. A bank keeps
+its 512 words, so the shared memory and the L2 are built from the same
+macros as in the small build.
+
+The set follows from the elaboration checks at the end of ``fm_top``. The
+network interface finds cluster ``c`` at ``x = c mod 2``, which holds for a
+single cluster on a one-router mesh too. The debug module needs two harts,
+so the one cluster keeps two cores. The vector load-store unit needs two
+lanes or more to index them, and a shared-memory bank under 512 words
+would either be built from flops or, at 256 words, select a macro row past
+the address. Four banks leave one bank for each of the four shared-memory
+ports of the DMA and of the network interface. The L2 could shrink to
+16 KiB, but it adds few cells, so it keeps the small build's size and
+macros. Note that the network interface's own simulation check still asks
+for two mesh columns, so the reduced set is for synthesis and the netlist
+check only, and an RTL simulation of it would stop at that check. The reduced
+block leaves out the links between routers, a second cluster and its reset
+register, and cluster IDs other than 0, which only the units' own benches
+see.
+
+.. list-table:: Reduced whole-block reset check
+   :header-rows: 1
+
+   * - Step
+     - Result
+     - Wall time
+     - Peak memory
+   * - Synthesis, ``make gls-netlist GLS_PARAMS="SMALL 1 CLUSTERS 1 MESH_X 1
+       MESH_Y 1 BANKS 4" SYN_CORES=1`` (one Yosys thread)
+     - 773,489 cells and 34 macros (16 ``fakeram7_2048x39``, 8
+       ``fakeram7_256x32``, 2 ``fakeram_256x128``, 8
+       ``fakeregfile_128x64``), 1.61e5 um², 92,191 flops
+     - 47 min (19.5 CPU-minutes, 74% in ABC, beside other jobs)
+     - 1.5 GB
+   * - Icarus compile
+     - netlist read, no port width mismatch
+     - 52 s
+     - 7.2 GB
+   * - Icarus run, 16 reset and 256 idle cycles
+     - every control output known in each of the 256 cycles, by the
+       values the bench prints, but the verdict was FAIL (see below)
+     - about 40 s
+     - 2.8 GB
+
+The reduced set does not meet the aim of fitting Icarus in 6 GB. The
+compile takes 7.2 GB, about 8 KB per cell, and nothing smaller keeps one
+unit of every kind, because the debug module needs two harts and the
+load-store unit two lanes. With one core per cluster, which needs the debug
+module to accept a single hart and the network interface to accept one
+mesh column, we expect about 490,000 cells and 4.8 GB, from the cells of a
+core with its vector unit (about 285,000) and the same rate per cell.
+Writing the cells as single expressions instead of the platform's gates
+took more memory, not less, on one lane's netlist.
+
+The run above gave no verdict of its own. Its bench asked ``$isunknown``
+about a concatenation of the control outputs, and Icarus 13 answers 1 for
+some concatenations of known bits (``{1'b1, 1'b0}`` among them), so it
+reported all 256 cycles as failing while every value it printed was 0 or
+1. The bench now assembles the outputs into two vectors and asks about
+those, which Icarus answers correctly. Compiled against a module with
+``fm_top``'s ports alone, it passes when every output is driven to 0 and
+fails when ``o_axi_arvalid`` or ``o_qactive`` is unknown. The netlist
+compile has not been run again since, because of its memory. So the reduced check stands as not
+run, with the printed values as the only evidence.
+
+To show what the check sees, we fed the memory tile's reset register in a
+copy of the netlist a constant 1 instead of ``i_rst_n``, so that the tile
+never leaves its unknown start state. That copy printed unknown AXI write
+and read address valids in all 256 cycles, and an unknown ``o_qactive``
+from cycle 5 on. The copy is a deliberate test bug and is not kept.
+
+``make gls-top`` does run on the whole small build, because its model
+keeps the hierarchy of the netlist. The flow synthesizes each cluster with its units kept apart
 and merges identical instances, which leaves 58 modules. Their definitions
 hold 410,376 cells, and their instances add up to 1,554,677. Converted as
 one design, that netlist needs more memory than Verilator had beside a

@@ -121,6 +121,16 @@ module tb_top_reset;
       .o_irq        (o_irq)
   );
 
+  // Icarus 13 can report a concatenation of known bits as unknown in
+  // $isunknown, so the check reads whole vectors instead
+  logic [5:0] port_controls;
+  logic [4*CLUSTERS-1:0] cluster_controls;
+
+  assign port_controls = {
+    o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready
+  };
+  assign cluster_controls = {o_qaccept_n, o_qdeny, o_qactive, o_irq};
+
   always #1250 i_clk = ~i_clk;
 
   initial begin
@@ -130,11 +140,7 @@ module tb_top_reset;
 
     for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
       @(negedge i_clk);
-      if ($isunknown(
-              {o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready}
-          ) || $isunknown(
-              {o_qaccept_n, o_qdeny, o_qactive, o_irq}
-          )) begin
+      if ($isunknown(port_controls) || $isunknown(cluster_controls)) begin
         errors++;
         $display("cycle %0d: unknown control output pready=%b aw=%b w=%b b=%b ar=%b r=%b", cycle,
                  o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready);

@@ -165,7 +165,7 @@ those of the specification.
 | `fm_core` layout | same | 44,088 cells, 6,008 um2, setup +23.0 / +874.9 ps, hold +66.1 / +44.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_core` |
 | `fm_icache` layout, and the parts `fm_vlane` and `fm_vlsu` | same | not run | `make pnr` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
-| Small-build netlist from an all-X start leaves reset with every control output known | pass | not run: Icarus passed 13 GB while reading the netlist (about 1.5 million cells) | `make gls-reset` |
+| Small-build netlist from an all-X start leaves reset with every control output known | pass | whole small build not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells). The reduced whole block of `make gls-reduced` (one cluster of two cores on one router, four shared-memory banks; 773,489 cells and 34 macros) compiles in Icarus in 52 s and 7.2 GB, above the 6 GB it was meant to fit, and runs in 2.8 GB. Its one run printed every control output known in all 256 cycles but failed on a wrong `$isunknown` of a concatenation in Icarus 13; the bench is fixed and not rerun, so not run. A copy with the memory tile's reset register tied off printed unknown AXI valids in every cycle | `make gls-reset`, `make gls-reduced` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq` and `fm_tcdm_bank` (the other 4 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.8% of line points and 98.2% of branch points in total, every unit at 96.7% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
@@ -267,7 +267,17 @@ top-level tests and missed coverage checks are listed in
   the tile signs off.
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
-  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). Each
+  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). The same
+  check on a reduced whole block (`make gls-reduced`: one cluster of two
+  cores on a one-router mesh with four shared-memory banks, 773,489 cells
+  and 34 macros) needs 7.2 GB to compile in Icarus, more than the 6 GB it
+  was sized for. Its one run failed on a wrong `$isunknown` of a
+  concatenation in Icarus 13, although every control output it printed was
+  known. The bench now checks whole vectors, but has not been run again, so
+  the reduced check counts as not run. It would also not see the links
+  between routers or a second cluster. One core per cluster would cut the
+  netlist to about 490,000 cells, but the debug module needs two harts and
+  the network interface's simulation check two mesh columns. Each
   unit's own bench passes on its synthesized netlist and on every routed
   netlist there is. The top-level test on the small build's netlist runs in
   Verilator, which has two states, so it starts every flop from a random
