@@ -2812,10 +2812,10 @@ see.
 The reduced set does not meet the aim of fitting Icarus in 6 GB. The
 compile takes 7.2 GB, about 8 KB per cell, and nothing smaller keeps one
 unit of every kind, because the debug module needs two harts and the
-load-store unit two lanes. With one core per cluster, which needs the debug
-module to accept a single hart and the network interface to accept one
-mesh column, we expect about 490,000 cells and 4.8 GB, from the cells of a
-core with its vector unit (about 285,000) and the same rate per cell.
+load-store unit two lanes. With one core, which needs the debug module to
+accept a single hart, we expect about 490,000 cells and 4.8 GB, from the
+cells of a core with its vector unit (about 285,000) and the same rate per
+cell.
 Writing the cells as single expressions instead of the platform's gates
 took more memory, not less, on one lane's netlist.
 

@@ -276,10 +276,9 @@ top-level tests and missed coverage checks are listed in
   known. The bench now checks whole vectors, but has not been run again, so
   the reduced check counts as not run. It would also not see the links
   between routers or a second cluster. One core per cluster would cut the
-  netlist to about 490,000 cells, but the debug module needs two harts and
-  the network interface's simulation check two mesh columns. Each
-  unit's own bench passes on its synthesized netlist and on every routed
-  netlist there is. The top-level test on the small build's netlist runs in
+  netlist to about 490,000 cells, but the debug module needs two harts.
+  Each unit's own bench passes on its synthesized netlist and on every
+  routed netlist there is. The top-level test on the small build's netlist runs in
   Verilator, which has two states, so it starts every flop from a random
   value, compares end states only and cannot see an unknown. Only `tiles` on
   seed 1 has run there. Its build stops Verilator after planning the
