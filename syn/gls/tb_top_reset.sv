@@ -3,8 +3,17 @@
 module tb_top_reset;
   import fm_pkg::*;
 
+  // The parameters of fm_top, so that a build's parameter list applies as
+  // it is. Only the cluster count shapes the ports.
   parameter bit SMALL = 1'b0;
-  localparam int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS;
+  parameter int CLUSTERS = SMALL ? SMALL_CLUSTERS : LARGE_CLUSTERS;
+  parameter int CORES = SMALL ? SMALL_CORES : LARGE_CORES;
+  parameter int LANES = SMALL ? SMALL_LANES : LARGE_LANES;
+  parameter int BANKS = SMALL ? SMALL_BANKS : LARGE_BANKS;
+  parameter int BANK_WORDS = SMALL ? SMALL_BANK_WORDS : LARGE_BANK_WORDS;
+  parameter int L2_BYTES = SMALL ? SMALL_L2_BYTES : LARGE_L2_BYTES;
+  parameter int MESH_X = SMALL ? SMALL_MESH_X : LARGE_MESH_X;
+  parameter int MESH_Y = SMALL ? SMALL_MESH_Y : LARGE_MESH_Y;
   localparam int RESET_CYCLES = 16;
   localparam int IDLE_CYCLES = 256;
 
@@ -112,6 +121,16 @@ module tb_top_reset;
       .o_irq        (o_irq)
   );
 
+  // Icarus 13 can report a concatenation of known bits as unknown in
+  // $isunknown, so the check reads whole vectors instead
+  logic [5:0] port_controls;
+  logic [4*CLUSTERS-1:0] cluster_controls;
+
+  assign port_controls = {
+    o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready
+  };
+  assign cluster_controls = {o_qaccept_n, o_qdeny, o_qactive, o_irq};
+
   always #1250 i_clk = ~i_clk;
 
   initial begin
@@ -121,11 +140,7 @@ module tb_top_reset;
 
     for (int cycle = 0; cycle < IDLE_CYCLES; cycle++) begin
       @(negedge i_clk);
-      if ($isunknown(
-              {o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready}
-          ) || $isunknown(
-              {o_qaccept_n, o_qdeny, o_qactive, o_irq}
-          )) begin
+      if ($isunknown(port_controls) || $isunknown(cluster_controls)) begin
         errors++;
         $display("cycle %0d: unknown control output pready=%b aw=%b w=%b b=%b ar=%b r=%b", cycle,
                  o_pready, o_axi_awvalid, o_axi_wvalid, o_axi_bready, o_axi_arvalid, o_axi_rready);

@@ -106,7 +106,8 @@ OpenROAD flow in `$FLOW_HOME`: `make synth` (synthesis and timing before
 placement), `make pnr` (layout of each unit to a routed block with sign-off
 checks, and `make floorplan`, `make place` and `make grt`, which stop one unit's layout
 early), `make gls` (the synthesized small build from an all-X start in
-Icarus, and one top-level test on the netlist in Verilator) and `make gls-units` (the
+Icarus, and one top-level test on the netlist in Verilator), `make gls-reduced` (the
+reset check on a reduced whole block that Icarus can hold) and `make gls-units` (the
 same reset check on each unit's routed netlist). `make model`, `make synth`,
 the layout targets and the netlist checks run outside CI.
 
@@ -166,7 +167,7 @@ those of the specification.
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
 | `fm_icache` layout, and the part `fm_vlane` | same | not run | `make pnr` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
-| Small-build netlist from an all-X start leaves reset with every control output known | pass | not run: Icarus passed 13 GB while reading the netlist (about 1.5 million cells) | `make gls-reset` |
+| Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,489 cells and 34 macros) in 1 min 32 s and 7.2 GB of Icarus, and fails on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 3 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.8% of line points and 98.2% of branch points in total, every unit at 96.7% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
@@ -269,9 +270,16 @@ top-level tests and missed coverage checks are listed in
   the tile signs off.
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
-  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). Each
-  unit's own bench passes on its synthesized netlist and on every routed
-  netlist there is. The top-level test on the small build's netlist runs in
+  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). It passes
+  on a reduced whole block (`make gls-reduced`, one cluster of two cores on
+  a one-router mesh with four shared-memory banks, 773,489 cells, 7.2 GB),
+  which does not have the links between routers, a second cluster or a
+  cluster ID other than 0. One core per cluster would be smaller, but the
+  debug module needs two harts. The network interface's simulation check
+  asks for two mesh columns, so the reduced set can be synthesized but not
+  simulated as RTL.
+  Each unit's own bench passes on its synthesized netlist and on every
+  routed netlist there is. The top-level test on the small build's netlist runs in
   Verilator, which has two states, so it starts every flop from a random
   value, compares end states only and cannot see an unknown. Only `tiles` on
   seed 1 has run there. Its build stops Verilator after planning the
