@@ -2719,8 +2719,15 @@ after clock tree synthesis and after global routing.
      - +23.0 ps, +874.9 ps
      - +66.1 ps, +44.9 ps
      - 220.5 to 253.7 ps, 131.7 to 154.7 ps
-     - passes, no DRC violation, no hold buffer (1 h 31 min on six threads, detailed routing 69 min and 15.1 GB)
-   * - ``fm_icache``, ``fm_vlane``, ``fm_vlsu``
+     - passes, no DRC violation, no hold buffer (1 h 31 min on six threads, detailed routing 69 min and 15.1 GB), on the RTL before the fixes of design review R-37 to R-39 in the CSR unit and the decoder
+   * - ``fm_vlsu``
+     - 53,095
+     - 7,447 um²
+     - +384.8 ps, +1106.7 ps
+     - +20.6 ps, +28.3 ps
+     - 222.3 to 273.2 ps, 134.2 to 170.5 ps
+     - passes, no DRC violation, 11 hold buffers (1 h 17 min on six threads, detailed routing 51 min and 19.2 GB, 17,370 violations after its first pass)
+   * - ``fm_icache``, ``fm_vlane``
      -
      -
      -
@@ -2972,8 +2979,8 @@ its netlist in which one flop holds its unknown start value.
 All thirteen benches pass on the synthesized netlists of the units at their
 default parameters (the large build). Of the routed netlists, those of the
 router, the DMA, the core, the event unit, the host registers, the network
-interface, the NLU, the sequencer and the shared-memory bank were there to
-check and pass, and the others are marked not run.
+interface, the NLU, the sequencer, the load-store unit and the shared-memory
+bank were there to check and pass, and the others are marked not run.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -3029,7 +3036,7 @@ check and pass, and the others are marked not run.
    * - ``fm_vlsu``
      - 49,468
      - pass, 7 s
-     - not run
+     - pass, 7 s
    * - ``fm_tcdm_bank``
      - 2,956 and 4 macros
      - pass, 1 s
