@@ -252,22 +252,22 @@ top-level tests and missed coverage checks are listed in
   loads now request in 32 consecutive cycles, and the row is bound by the
   chained maximum and the NLU, so a small change in core or vector timing
   can still push it over.
-- Of the units and parts that `make pnr` lays out, nine have been taken to
+- Of the units and parts that `make pnr` lays out, ten have been taken to
   the end and pass: the router, the DMA, the core, the event unit, the host
-  registers, the network interface, the lane's NLU, the vector sequencer
-  and the shared-memory bank. The memory tile's first layout made 1,601
-  hold buffers at clock tree synthesis, because its macro clock pins got a
-  tree of their own up to 400 ps off the flops', and its detailed routing
-  was stopped by hand. The settings for its second attempt are in
-  `mk/syn.mk`, measured only up to global routing, and that attempt has
-  not run.
-  `fm_icache` and the parts `fm_vlane` and `fm_vlsu` have not been laid
-  out. The instruction cache (70,512 cells before
-  placement) and one lane (65,820) are larger than the size at which units
-  were to be split, and may not fit one layout. Layouts must run one at a
-  time, because detailed routing takes most of each run and up to 17 GB.
-  The memory tile's -4 ps hold in its reorder buffer is not closed until
-  the tile signs off.
+  registers, the network interface, the lane's NLU, the vector sequencer,
+  the load-store unit and the shared-memory bank. The core's layout is of
+  the RTL before the fixes of design review R-37 to R-39. The memory tile's
+  first layout made 1,601 hold buffers at clock tree synthesis, because its
+  macro clock pins got a tree of their own up to 400 ps off the flops', and
+  its detailed routing was stopped by hand. The settings for its second
+  attempt are in `mk/syn.mk`, measured only up to global routing, and that
+  attempt has not finished. `fm_icache` and the part `fm_vlane` have not
+  been laid out. The instruction cache (70,512 cells before placement) and
+  one lane (65,820) are larger than the size at which units were to be
+  split, and may not fit one layout. Layouts must run one at a time,
+  because detailed routing takes most of each run and up to 19.2 GB (the
+  load-store unit's). The memory tile's -4 ps hold in its reorder buffer is
+  not closed until the tile signs off.
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
   cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). It passes
