@@ -84,18 +84,21 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 39 large-build runs of
+To keep `make ci` within an hour on two cores, 46 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
 Q-channel control of one cluster, run control, abstract commands and
-counters of one hart, the block reset, the serial store path and
-`qchannel_barrier_dma`), which `make ci` still runs on the small build,
+counters of one hart, the block reset, the serial store path,
+`qchannel_barrier_dma`, the drain limit and the register, address-map,
+protection, cache, barrier and NLU rule tests), which `make ci` still runs on the small build,
 and the random programs, which exercise one hart at a time and run on the
 small build in `make ci`. The last run of `make test-top-release` passed all 155
-tests on seed 1 (80 on the large build and 75 on the small, the four
+tests it then had on seed 1 (80 on the large build and 75 on the small, the four
 `reset_qchannel_` tests among them), built with coverage as `make ci` builds
-them. The four mutants that only
+them. The seven tests added since (`register_rules`, `access_map`,
+`pmp_user`, `icache_code`, `barrier_rules`, `nlu_corners` and
+`qchannel_drain_limit`) have run on the small build only. The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
 left to `make mutants-release`, whose last run killed all four.
 
