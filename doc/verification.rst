@@ -1177,7 +1177,7 @@ Coverage results
 
 The figures below are those of ``make coverage`` in one run of ``make ci``
 from a clean clone, over every unit test target of ``make test`` and the
-top-level tests of ``make test`` on seed 1 (281 data files).
+top-level tests of ``make test`` on seed 1 (297 data files).
 
 .. list-table::
    :header-rows: 1
@@ -1189,7 +1189,7 @@ top-level tests of ``make test`` on seed 1 (281 data files).
      - Excluded
    * - Core
      - 389 of 397 (98.0%)
-     - 472 of 484 (97.5%)
+     - 475 of 486 (97.7%)
      - 28
    * - Vector sequencer
      - 175 of 176 (99.4%)
@@ -1224,8 +1224,8 @@ top-level tests of ``make test`` on seed 1 (281 data files).
      - 187 of 190 (98.4%)
      - 15
    * - Cluster and network interface
-     - 87 of 90 (96.7%)
-     - 128 of 134 (95.5%)
+     - 90 of 91 (98.9%)
+     - 133 of 136 (97.8%)
      - 17
    * - Mesh router
      - 73 of 74 (98.6%)
@@ -1248,8 +1248,8 @@ top-level tests of ``make test`` on seed 1 (281 data files).
      - 26 of 26 (100%)
      - 5
    * - Total
-     - 1354 of 1370 (98.8%)
-     - 1999 of 2036 (98.2%)
+     - 1357 of 1371 (99.0%)
+     - 2007 of 2040 (98.4%)
      - 291
 
 Verilator places the counter of a statement that follows a ``return`` in a
@@ -1514,52 +1514,70 @@ Run time
 
 The figures below come from ``taskset -c 0,1 make ci JOBS=2`` on a clean
 clone with an empty ``HOME`` and compiler cache, on a machine whose other
-cores were busy with unrelated work. CPU times are user plus system.
+cores were busy with unrelated work. CPU times are user plus system. The
+last run is ``.ci/run`` under ``taskset -c 0,1``, which calls ``make ci``
+with ``JOBS=2``, on the present tree with its seven added top-level tests.
 
 .. list-table:: ``make ci`` on two cores, by stage
    :header-rows: 1
-   :widths: 16 21 21 21 21
+   :widths: 16 14 14 14 14 14 14
 
    * - Stage
      - Before, finished after
      - Before, CPU
-     - Now, finished after
-     - Now, CPU
+     - After, finished after
+     - After, CPU
+     - Last run, finished after
+     - Last run, CPU
    * - elab
      - 13 min 41 s
      - 2.7 min
      - 3 min 43 s
      - 3.0 min
+     - 3 min 31 s
+     - 2.2 min
    * - lint
      - 13 min 45 s
      - 2.2 min
      - 3 min 43 s
      - 2.2 min
+     - 3 min 31 s
+     - 1.9 min
    * - test
      - 54 min 41 s
      - 69.5 min
      - 46 min 27 s
      - 55.0 min
+     - 42 min 22 s
+     - 55.6 min
    * - coverage
      - 54 min 49 s
      - 0.1 min
      - 46 min 27 s
+     - 0.1 min
+     - 42 min 22 s
      - 0.1 min
    * - formal
      - 32 min 56 s
      - 2.0 min
      - 4 min 00 s
      - 2.3 min
+     - 3 min 52 s
+     - 3.1 min
    * - mutants
      - 36 min 59 s
      - 28.0 min
      - 46 min 49 s
      - 27.8 min
+     - 42 min 48 s
+     - 19.9 min
    * - total
      - 54 min 49 s
      - 104.6 min
      - 46 min 49 s
      - 90.3 min
+     - 42 min 48 s
+     - 82.9 min
 
 The earlier run measured each recipe under a make ``SHELL`` wrapper, which
 also showed where the time of the test stage goes:

@@ -148,7 +148,7 @@ those of the specification.
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
-| `make ci` | 30 minutes on two cores, 60 at most | 46 min 49 s from a clean clone with an empty compiler cache, 90 CPU-minutes (before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed. Not measured on two cores since: the last full run took 28 min 23 s on three cores beside a layout, 66 CPU-minutes (`.ci/run`, clean clone, empty home) | `taskset -c 0,1 make ci JOBS=2` |
+| `make ci` | 30 minutes on two cores, 60 at most | 42 min 48 s from a clean clone with an empty home and compiler cache, 83 CPU-minutes, with a layout on the machine's other six cores (`.ci/run` under `taskset -c 0,1`; before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
@@ -173,7 +173,7 @@ those of the specification.
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,489 cells and 34 macros) in 1 min 32 s and 7.2 GB of Icarus, and fails on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 3 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
-| RTL line and branch coverage over `make test`, every unit and in total | 90% | 98.8% of line points and 98.2% of branch points in total, every unit at 96.7% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
+| RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.4% of branch points in total, every unit at 97.2% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
@@ -311,10 +311,10 @@ top-level tests and missed coverage checks are listed in
 - The shared-memory proofs keep three ports and two banks.
 - Mutant `M18` is waived as equivalent with a written reason but without a
   proof.
-- `make ci` misses its aim of 30 minutes on two cores (46 min 49 s, 90 CPU-minutes), although
+- `make ci` misses its aim of 30 minutes on two cores (42 min 48 s, 83 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 39
+  as the run-time section of the verification document shows. 46
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
