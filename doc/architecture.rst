@@ -1522,7 +1522,7 @@ Area
 ~~~~
 
 A vector unit of the large build maps to 405,226 ASAP7 cells, about nine times
-the 45,933 of the scalar core beside it (``make synth SYN_TOP=fm_core``). The
+the 45,627 of the scalar core beside it (``make synth SYN_TOP=fm_core``). The
 table splits them by submodule, as ``make synth SYN_TOP=fm_vector
 SYN_HIERARCHICAL=1`` reports them before placement (the run keeps the
 hierarchy, so no logic is shared across these boundaries). Each lane holds its
