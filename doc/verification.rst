@@ -3016,9 +3016,9 @@ bank were there to check and pass, and the others are marked not run.
      - pass, 7 s
      - pass, 6 s
    * - ``fm_core``
-     - 45,933
-     - pass, 7 s
-     - pass, 5 s
+     - 45,627
+     - pass
+     - pass, 5 s (the layout of the RTL before design review R-37 to R-39)
    * - ``fm_memtile``
      - 42,349 and 68 macros
      - pass, 6 s
