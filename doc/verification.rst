@@ -2695,7 +2695,7 @@ after clock tree synthesis and after global routing.
      - +149.0 ps at global route
      - +47.8 ps at global route, fast corner
      - up to 987 ps on a flop and 583 ps on a macro clock pin after clock tree synthesis
-     - 1,601 hold buffers; detailed routing stopped by hand
+     - 1,601 hold buffers; detailed routing stopped by hand. The second layout had not finished detailed routing (see below)
    * - ``fm_ni``
      - 24,392
      - 3,473 um²
@@ -2911,6 +2911,13 @@ laid out again. On that database a macro enable in the top tier misses setup
 by 14.6 ps, because its buffer chain still leads to where the pin used to
 be. The -4 ps hold of the tile's reorder buffer that synthesis shows is not
 seen at global route, but it only counts as closed once the tile signs off.
+
+The second layout of the tile, with these settings from placement on, made
+389 hold buffers at clock tree synthesis and met timing on global-route
+parasitics (setup +171.6 ps at the slow corner, hold +47.2 ps at the fast
+corner, no hold violation). Its detailed routing left 12,362 violations
+after the first pass and 6,602 at 60% of the second, and had not finished
+after 1 h 30 min at 16 GB, so the tile has no routed result yet.
 
 Netlist checks
 ~~~~~~~~~~~~~~

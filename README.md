@@ -160,7 +160,7 @@ those of the specification.
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
-| `fm_memtile` layout | same | not completed, first attempt: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's. The second attempt (upper tiers turned, macro clock pins grouped by facing pair, 20 ps hold margin) has not run | `make pnr PNR_TOP=fm_memtile` |
+| `fm_memtile` layout | same | not completed, first attempt: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's. The second attempt (upper tiers turned, macro clock pins grouped by facing pair, 20 ps hold margin) made 389 hold buffers at clock tree synthesis and reached setup +171.6 ps at the slow corner and hold +47.2 ps at the fast corner on global-route parasitics; its detailed routing left 12,362 violations after the first pass and had not finished after 1 h 30 min, so it has no result yet | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
 | `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
@@ -262,9 +262,10 @@ top-level tests and missed coverage checks are listed in
   the RTL before the fixes of design review R-37 to R-39. The memory tile's
   first layout made 1,601 hold buffers at clock tree synthesis, because its
   macro clock pins got a tree of their own up to 400 ps off the flops', and
-  its detailed routing was stopped by hand. The settings for its second
-  attempt are in `mk/syn.mk`, measured only up to global routing, and that
-  attempt has not finished. `fm_icache` and the part `fm_vlane` have not
+  its detailed routing was stopped by hand. The second attempt, with the
+  settings in `mk/syn.mk`, made 389 hold buffers and met setup and hold at
+  global routing, but its detailed routing had not finished after 1 h 30
+  min (16 GB), so it has no result yet. `fm_icache` and the part `fm_vlane` have not
   been laid out. The instruction cache (70,512 cells before placement) and
   one lane (65,820) are larger than the size at which units were to be
   split, and may not fit one layout. Layouts must run one at a time,
