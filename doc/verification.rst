@@ -2153,9 +2153,10 @@ response held, so that the drain cannot end, and fails unless the request
 is denied 4096 to 4112 cycles after QREQn falls, ``QSTATE`` shows the deny,
 and the cluster goes on without a reboot. On seeds 1 to 3 of the small build
 the deny came 4097 cycles after the fall (``make test-top-small`` with
-``TOP_SEED`` 1 to 3). The six pass on seeds 1 to 3 of the small build.
-Like the other tests of logic that each hart or cluster has once, they run
-on the large build only in ``make test-top-release``. ``access_map`` first
+``TOP_SEED`` 1 to 3). The six pass on seeds 1 to 3 of the small build, and
+with ``register_rules`` on seed 1 of the large build. Like the other tests
+of logic that each hart or cluster has once, they run on the large build
+only in ``make test-top-release``. ``access_map`` first
 failed on a store to an unmapped peripheral offset, which the store trace
 shows and the reference model had dropped. The model now keeps such a store
 in its store stream, as the trace does. ``nlu_corners`` first failed on

@@ -98,7 +98,8 @@ tests it then had on seed 1 (80 on the large build and 75 on the small, the four
 `reset_qchannel_` tests among them), built with coverage as `make ci` builds
 them. The seven tests added since (`register_rules`, `access_map`,
 `pmp_user`, `icache_code`, `barrier_rules`, `nlu_corners` and
-`qchannel_drain_limit`) have run on the small build only. The four mutants that only
+`qchannel_drain_limit`) pass on the small build on seeds 1 to 3 and on the
+large build on seed 1, run one by one with the large harness that `make ci` built. The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
 left to `make mutants-release`, whose last run killed all four.
 
