@@ -145,8 +145,16 @@ struct BarrierRun {
   Program *program = nullptr;
   std::vector<size_t> gate_index;
   std::vector<uint64_t> gate_bits;
+  // Positions in gate_index of the core gates
+  std::vector<size_t> core_gates;
   DomainTable table;
 };
+
+std::vector<uint64_t> tick_snapshot(const BarrierRun &state) {
+  std::vector<uint64_t> ticks;
+  for (size_t index : state.gate_index) ticks.push_back(power_record().gates[index].ticks);
+  return ticks;
+}
 
 // Boots cluster 0 into the barrier program and waits until every core sleeps
 void start_barrier(Sim &sim, ProgramRun &run, BarrierRun &state) {
@@ -166,37 +174,31 @@ void start_barrier(Sim &sim, ProgramRun &run, BarrierRun &state) {
   const std::vector<PowerRecord::Gate> &gates = power_record().gates;
   for (size_t index = 0; index < gates.size(); ++index) {
     if (gates[index].cluster != 0) continue;
+    if (gates[index].domain.find("u_core_gate") != std::string::npos) {
+      state.core_gates.push_back(state.gate_index.size());
+    }
     state.gate_index.push_back(index);
     state.gate_bits.push_back(state.table.bits.at(gates[index].domain));
+  }
+  if (state.core_gates.size() != kBuild.cores) {
+    throw TestFailure(format("found %zu core gates in cluster 0, expected %u", state.core_gates.size(), kBuild.cores));
   }
 
   // A core can still be fetching the code of its wait from DRAM after it
   // marks itself ready, so we wait until every core gate has been shut for
   // a stretch rather than for a fixed time
-  std::vector<size_t> cores;
-  for (size_t k = 0; k < state.gate_index.size(); ++k) {
-    if (gates[state.gate_index[k]].domain.find("u_core_gate") != std::string::npos) cores.push_back(k);
-  }
-  std::vector<uint64_t> last_ticks(cores.size(), 0);
+  std::vector<uint64_t> last;
   uint64_t quiet = 0;
   sim.wait(
       [&] {
-        bool shut = true;
-        for (size_t i = 0; i < cores.size(); ++i) {
-          const uint64_t ticks = gates[state.gate_index[cores[i]]].ticks;
-          if (ticks != last_ticks[i]) shut = false;
-          last_ticks[i] = ticks;
-        }
+        const std::vector<uint64_t> now = tick_snapshot(state);
+        bool shut = !last.empty();
+        for (size_t k : state.core_gates) shut = shut && now[k] == last[k];
+        last = now;
         quiet = shut ? quiet + 1 : 0;
         return quiet >= kQuietCycles;
       },
       kSleepLimit, "every core gate of cluster 0 to stay shut after the cores marked themselves ready");
-}
-
-std::vector<uint64_t> tick_snapshot(const BarrierRun &state) {
-  std::vector<uint64_t> ticks;
-  for (size_t index : state.gate_index) ticks.push_back(power_record().gates[index].ticks);
-  return ticks;
 }
 
 // Gated flop bits in each cycle, from the gates whose clock did not rise
@@ -229,18 +231,10 @@ GatedFigure measure_gated(Sim &sim, const BarrierRun &state, uint64_t cycles) {
 
 // The core gates of cluster 0 must stay shut over a stretch, or the cores are not asleep
 void check_cores_asleep(Sim &sim, const BarrierRun &state) {
-  std::vector<size_t> cores;
-  for (size_t k = 0; k < state.gate_index.size(); ++k) {
-    const std::string &domain = power_record().gates[state.gate_index[k]].domain;
-    if (domain.find("u_core_gate") != std::string::npos) cores.push_back(k);
-  }
-  if (cores.size() != kBuild.cores) {
-    throw TestFailure(format("found %zu core gates in cluster 0, expected %u", cores.size(), kBuild.cores));
-  }
   const std::vector<uint64_t> before = tick_snapshot(state);
   sim.run(kQuietCycles);
   const std::vector<uint64_t> after = tick_snapshot(state);
-  for (size_t k : cores) {
+  for (size_t k : state.core_gates) {
     if (after[k] != before[k]) {
       throw TestFailure(format("%s ran %llu of %llu cycles with every core waiting",
                                power_record().gates[state.gate_index[k]].domain.c_str(),
