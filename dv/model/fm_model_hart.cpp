@@ -817,7 +817,7 @@ void Hart::store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &c
     // A peripheral block answers an unmapped offset with an error only after
     // the store has left the core, so the design's store trace shows it and
     // the commit keeps it for the match
-    const bool peripheral = address >= kPeriphBase && address < kPeriphBase + kPeriphSize && size == 4;
+    const bool peripheral = in_periph(address) && size == 4;
     if (peripheral && commit.store_count < FM_MAX_STORES) {
       commit.stores[commit.store_count++] = fm_store_t{address, value, size};
     }
@@ -870,14 +870,14 @@ void Hart::clear_reservation_if(uint32_t address) {
 uint32_t Hart::vector_load(uint32_t address, unsigned size) {
   if (address & (size - 1)) throw Trap{kLoadMisaligned, address};
   if (!pmp_allows(address, size, AccessKind::kLoad, data_priv())) throw Trap{kLoadAccess, address};
-  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) throw Trap{kLoadAccess, address};
+  if (in_periph(address)) throw Trap{kLoadAccess, address};
   uint32_t value = 0;
   if (!system_.load(*this, address, size, value, FM_MASTER_LANE)) throw Trap{kLoadAccess, address};
   return value;
 }
 
 void Hart::vector_store(uint32_t address, unsigned size, uint32_t value, fm_commit_t &commit) {
-  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize && !(address & (size - 1))) {
+  if (in_periph(address) && !(address & (size - 1))) {
     throw Trap{kStoreAccess, address};
   }
   if (system_.error_response(address, size) && !(address & (size - 1))) throw Trap{kStoreAccess, address};

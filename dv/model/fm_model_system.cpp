@@ -159,7 +159,7 @@ bool System::fetch16(Hart &, uint32_t address, uint16_t &value) {
 
 bool System::load(Hart &hart, uint32_t address, unsigned size, uint32_t &value, fm_master_t master) {
   if (error_response(address, size)) return false;
-  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) {
+  if (in_periph(address)) {
     if (size != 4) return false;
     return periph_read(hart, address - kPeriphBase, value);
   }
@@ -172,7 +172,7 @@ bool System::load(Hart &hart, uint32_t address, unsigned size, uint32_t &value, 
 }
 
 bool System::store(Hart &hart, uint32_t address, unsigned size, uint32_t value) {
-  if (address >= kPeriphBase && address < kPeriphBase + kPeriphSize) {
+  if (in_periph(address)) {
     if (size != 4) return false;
     return periph_write(hart, address - kPeriphBase, value);
   }

@@ -21,6 +21,10 @@ constexpr uint32_t kPeriphBase = 0x1F000000u;
 constexpr uint32_t kPeriphSize = 0x00010000u;
 constexpr uint32_t kDramBase = 0x80000000u;
 
+constexpr bool in_periph(uint32_t address) {
+  return address >= kPeriphBase && address < kPeriphBase + kPeriphSize;
+}
+
 // Test mailbox in DRAM, watched by the runner and the harness
 constexpr uint32_t kTestMailbox = 0x90000000u;
 
