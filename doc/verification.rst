@@ -2008,8 +2008,7 @@ in the Tests section or the paragraph after the table says otherwise.
      - ``nlu_corners``
      - Every row of the special results table of the Interface
        specification, checked against the table itself
-     - Fails for ``vrecmul.vx`` with a quotient of exactly 2 (README,
-       Known issues)
+     -
    * - Softmax and GEMM targets
      - ``softmax_target``, ``gemm_target`` (large build)
      - 256 cycles per row, 75% of peak MACs
@@ -2691,12 +2690,12 @@ after clock tree synthesis and after global routing.
      - 317.6 to 433.7 ps, 167.1 to 224.1 ps
      - passes with the separable switch, no DRC violation, no hold buffer (1 h 27 min on six threads, detailed routing 78 min and 15.2 GB, 15,279 violations after its first pass). The two layouts before it, with one arbiter over twenty input VCs per output (30,298 cells before placement), missed: detailed routing of the first was stopped by hand after 2 h 31 min with 6,253 violations after its second pass, of the second with 22,265 after its first pass (24,310 in the first)
    * - ``fm_memtile``
-     - 42,417 and 68 macros before placement
-     - 225,522 um², 217,890 of them macros
-     - +149.0 ps at global route
-     - +47.8 ps at global route, fast corner
-     - up to 987 ps on a flop and 583 ps on a macro clock pin after clock tree synthesis
-     - 1,601 hold buffers; detailed routing stopped by hand. The second layout had not finished detailed routing (see below)
+     - 46,799 and 68 macros
+     - 225,410 um²
+     - +62.8 ps, +1069.7 ps
+     - +100.4 ps, +45.7 ps
+     - 391.0 to 667.4 ps, 244.2 to 423.5 ps
+     - passes on the second attempt, no DRC violation, 389 hold buffers (2 h 19 min on six threads, detailed routing 1 h 45 min and 17.7 GB, 12,362 violations after its first pass). The first attempt made 1,601 hold buffers at clock tree synthesis and reached setup +149.0 ps and hold +47.8 ps at global route, 225,522 um², and its detailed routing was stopped by hand
    * - ``fm_ni``
      - 24,392
      - 3,473 um²
@@ -2916,9 +2915,12 @@ seen at global route, but it only counts as closed once the tile signs off.
 The second layout of the tile, with these settings from placement on, made
 389 hold buffers at clock tree synthesis and met timing on global-route
 parasitics (setup +171.6 ps at the slow corner, hold +47.2 ps at the fast
-corner, no hold violation). Its detailed routing left 12,362 violations
-after the first pass and 6,602 at 60% of the second, and had not finished
-after 1 h 30 min at 16 GB, so the tile has no routed result yet.
+corner, no hold violation). Detailed routing left 12,362 violations after
+the first pass, 1,579 after the second and none after the stubborn-tile
+passes, in 1 h 45 min at 17.7 GB. Sign-off passes at both corners (table
+above). The worst setup at the slow corner fell to +62.8 ps on the routed
+parasitics, from a flop into the write data of an L2 macro. Every hold path has at least +45.7 ps at the fast
+corner, so the reorder buffer's -4 ps at synthesis is closed.
 
 Netlist checks
 ~~~~~~~~~~~~~~
@@ -3004,9 +3006,10 @@ its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
 default parameters (the large build). Of the routed netlists, those of the
-router, the DMA, the core, the event unit, the host registers, the network
-interface, the NLU, the sequencer, the load-store unit and the shared-memory
-bank were there to check and pass, and the others are marked not run.
+router, the DMA, the core, the memory tile, the event unit, the host
+registers, the network interface, the NLU, the sequencer, the load-store
+unit and the shared-memory bank were there to check and pass, and the
+others are marked not run.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -3030,7 +3033,7 @@ bank were there to check and pass, and the others are marked not run.
    * - ``fm_memtile``
      - 42,349 and 68 macros
      - pass, 6 s
-     - not run
+     - pass, 6 s
    * - ``fm_icache``
      - 70,512 and 2 macros
      - pass, 10 s

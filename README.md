@@ -161,7 +161,7 @@ those of the specification.
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
-| `fm_memtile` layout | same | not completed, first attempt: through clock tree synthesis (1,601 hold buffers) and global routing, where setup is +149.0 ps at the slow corner and hold +47.8 ps at the fast corner on global-route parasitics, 225,522 um2 with the macros; detailed routing was stopped by hand to leave memory to the router's. The second attempt (upper tiers turned, macro clock pins grouped by facing pair, 20 ps hold margin) made 389 hold buffers at clock tree synthesis and reached setup +171.6 ps at the slow corner and hold +47.2 ps at the fast corner on global-route parasitics; its detailed routing left 12,362 violations after the first pass and had not finished after 1 h 30 min, so it has no result yet | `make pnr PNR_TOP=fm_memtile` |
+| `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand) | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
 | `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
@@ -227,9 +227,10 @@ the range over every clock pin of the unit:
 | `fm_core` | 220.5 to 253.7 ps | 131.7 to 154.7 ps |
 | `fm_router` | 317.6 to 433.7 ps | 167.1 to 224.1 ps |
 | `fm_vlsu` | 222.3 to 273.2 ps | 134.2 to 170.5 ps |
+| `fm_memtile` | 391.0 to 667.4 ps | 244.2 to 423.5 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on the ten routed netlists there are so far, and each
+netlist. It passes on the eleven routed netlists there are so far, and each
 unit's bench also passes on its synthesized netlist (`make gls-reset
 GLS_TOP=<unit> GLS_PARAMS=`).
 
@@ -256,23 +257,19 @@ top-level tests and missed coverage checks are listed in
   loads now request in 32 consecutive cycles, and the row is bound by the
   chained maximum and the NLU, so a small change in core or vector timing
   can still push it over.
-- Of the units and parts that `make pnr` lays out, ten have been taken to
-  the end and pass: the router, the DMA, the core, the event unit, the host
-  registers, the network interface, the lane's NLU, the vector sequencer,
-  the load-store unit and the shared-memory bank. The core's layout is of
-  the RTL before the fixes of design review R-37 to R-39. The memory tile's
-  first layout made 1,601 hold buffers at clock tree synthesis, because its
-  macro clock pins got a tree of their own up to 400 ps off the flops', and
-  its detailed routing was stopped by hand. The second attempt, with the
-  settings in `mk/syn.mk`, made 389 hold buffers and met setup and hold at
-  global routing, but its detailed routing had not finished after 1 h 30
-  min (16 GB), so it has no result yet. `fm_icache` and the part `fm_vlane` have not
-  been laid out. The instruction cache (70,512 cells before placement) and
-  one lane (65,820) are larger than the size at which units were to be
-  split, and may not fit one layout. Layouts must run one at a time,
-  because detailed routing takes most of each run and up to 19.2 GB (the
-  load-store unit's). The memory tile's -4 ps hold in its reorder buffer is
-  not closed until the tile signs off.
+- Of the units and parts that `make pnr` lays out, eleven have been taken
+  to the end and pass: the router, the DMA, the core, the memory tile, the
+  event unit, the host registers, the network interface, the lane's NLU,
+  the vector sequencer, the load-store unit and the shared-memory bank. The
+  core's layout is of the RTL before the fixes of design review R-37 to
+  R-39. The memory tile passed on its second attempt, with the settings in
+  `mk/syn.mk`, and its -4 ps hold in the reorder buffer is closed (+45.7 ps
+  at the fast corner). `fm_icache` and the part `fm_vlane` have not been
+  laid out. The instruction cache (70,512 cells before placement) and one
+  lane (65,820) are larger than the size at which units were to be split,
+  and may not fit one layout. Layouts must run one at a time, because
+  detailed routing takes most of each run and up to 19.2 GB (the load-store
+  unit's).
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
   cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). It passes
