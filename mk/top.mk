@@ -106,9 +106,11 @@ TOP_MODEL_LIB := $(REFMODEL_BUILD)/libfm_model.a
 # The harness code and the model's cycle code compile at -O1 through
 # VERILATOR_MAKEFLAGS. The model's cold code (construction, the first settle
 # and the registration of every coverage point) compiles at -O0, because at
-# -O1 the coverage registration of one cluster takes minutes.
+# -O1 the coverage registration of one cluster takes minutes. The top's
+# elaboration checks of its size parameters stay errors under -Wno-fatal.
 TOP_VERILATOR_FLAGS := --cc --exe --assert --x-assign unique --x-initial unique \
-	-Wno-fatal -Wno-lint -Wno-style --prefix Vfm_dut -o Vfm_dut $(VERILATOR_COVERAGE)
+	-Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
+	--prefix Vfm_dut -o Vfm_dut $(VERILATOR_COVERAGE)
 top_small_large := 0
 top_small_small := 1
 top_cflags = -std=c++17 -I$(CURDIR)/dv/harness -I$(CURDIR)/dv/model \
