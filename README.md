@@ -172,7 +172,7 @@ those of the specification.
 | `fm_icache` layout, and the part `fm_vlane` | same | not run | `make pnr` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,489 cells and 34 macros) in 1 min 32 s and 7.2 GB of Icarus, and fails on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 3 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 2 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.4% of branch points in total, every unit at 97.2% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
