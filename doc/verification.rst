@@ -2732,12 +2732,12 @@ after clock tree synthesis and after global routing.
      - 240.2 to 299.8 ps, 151.4 to 183.7 ps
      - passes, no DRC violation, no hold buffer (47 min on five threads, 15.4 GB)
    * - ``fm_core``
-     - 44,088
-     - 6,008 um²
-     - +23.0 ps, +874.9 ps
-     - +66.1 ps, +44.9 ps
-     - 220.5 to 253.7 ps, 131.7 to 154.7 ps
-     - passes, no DRC violation, no hold buffer (1 h 31 min on six threads, detailed routing 69 min and 15.1 GB), on the RTL before the fixes of design review R-37 to R-39 in the CSR unit and the decoder
+     - 43,780
+     - 5,994 um²
+     - +36.5 ps, +832.9 ps
+     - +63.2 ps, +48.3 ps
+     - 229.9 to 264.2 ps, 140.0 to 163.2 ps
+     - passes, no DRC violation, no hold buffer (49 min on six threads, detailed routing 32 min and 15.6 GB), on the RTL with the fixes of design review R-37 to R-39. The layout before them gave 44,088 cells, setup +23.0 ps and +874.9 ps, hold +66.1 ps and +44.9 ps
    * - ``fm_vlsu``
      - 53,095
      - 7,447 um²
@@ -2745,13 +2745,20 @@ after clock tree synthesis and after global routing.
      - +20.6 ps, +28.3 ps
      - 222.3 to 273.2 ps, 134.2 to 170.5 ps
      - passes, no DRC violation, 11 hold buffers (1 h 17 min on six threads, detailed routing 51 min and 19.2 GB, 17,370 violations after its first pass)
-   * - ``fm_icache``, ``fm_vlane``
-     -
-     -
-     -
-     -
-     -
-     - not run
+   * - ``fm_vlane``
+     - 62,425
+     - 7,730 um²
+     - +431.8 ps, +1021.7 ps
+     - +64.3 ps, +47.4 ps
+     - 253.5 to 311.9 ps, 140.0 to 177.9 ps
+     - passes, no DRC violation, no hold buffer (1 h 3 min on six threads, detailed routing 43 min and 19.7 GB, 21,895 violations after its first pass)
+   * - ``fm_icache``
+     - 67,496 and 2 macros
+     - 12,484 um²
+     - +298.8 ps, +1311.6 ps
+     - +30.6 ps, -3.4 ps
+     - 322.5 to 372.9 ps, 195.1 to 230.3 ps
+     - misses on the first attempt: fast-corner hold of -3.4 ps, -0.5 ps and -0.5 ps from the install data register into a data macro's write-data pin, with the 5 ps hold margin and no hold buffer; no DRC violation (1 h 38 min on six threads, detailed routing 59 min and 23.5 GB, 22,094 violations after its first pass). The second attempt, with the 20 ps margin of the shared-memory bank, has not run
 
 Global routing of the router had no overflow (M2 38.9%, M3 36.9%, M4 26.8%,
 M5 17.6%, M6 4.3% and M7 1.1% of the derated tracks), yet the first pass of
@@ -3006,10 +3013,8 @@ its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
 default parameters (the large build). Of the routed netlists, those of the
-router, the DMA, the core, the memory tile, the event unit, the host
-registers, the network interface, the NLU, the sequencer, the load-store
-unit and the shared-memory bank were there to check and pass, and the
-others are marked not run.
+thirteen units all pass, the instruction cache's included, although its
+layout misses hold.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -3029,7 +3034,7 @@ others are marked not run.
    * - ``fm_core``
      - 45,627
      - pass
-     - pass, 5 s (the layout of the RTL before design review R-37 to R-39)
+     - pass, 9 s
    * - ``fm_memtile``
      - 42,349 and 68 macros
      - pass, 6 s
@@ -3037,7 +3042,7 @@ others are marked not run.
    * - ``fm_icache``
      - 70,512 and 2 macros
      - pass, 10 s
-     - not run
+     - pass, 15 s
    * - ``fm_ebp``
      - 4,737
      - pass, 1 s
@@ -3053,7 +3058,7 @@ others are marked not run.
    * - ``fm_vlane``
      - 65,820
      - pass, 9 s
-     - not run
+     - pass, 12 s
    * - ``fm_nlu``
      - 11,395
      - pass, 2 s

@@ -167,12 +167,13 @@ those of the specification.
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
 | `fm_dma` layout | same | 44,182 cells and 4 macros, 7,399 um2, setup +121.7 / +1111.9 ps, hold +59.0 / +34.7 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_dma` |
-| `fm_core` layout | same | 44,088 cells, 6,008 um2, setup +23.0 / +874.9 ps, hold +66.1 / +44.9 ps, no DRC violation, no hold buffer, on the RTL before the `mip`, `mie` and user-mode WFI fixes (design review R-37 to R-39), which changed the CSR unit and the decoder and have not been laid out | `make pnr PNR_TOP=fm_core` |
+| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39) | `make pnr PNR_TOP=fm_core` |
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
-| `fm_icache` layout, and the part `fm_vlane` | same | not run | `make pnr` |
+| `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vlane` |
+| `fm_icache` layout | same | missed on the first attempt: 67,496 cells and 2 macros, 12,484 um2, setup +298.8 / +1311.6 ps, hold +30.6 / -3.4 ps, no DRC violation, no hold buffer; the fast-corner hold fails on three paths from the refill's install data register into a data macro's write-data pin (worst -3.4 ps) | `make pnr PNR_TOP=fm_icache` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,489 cells and 34 macros) in 1 min 32 s and 7.2 GB of Icarus, and fails on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` (the other 2 have no routed netlist, so not run) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.4% of branch points in total, every unit at 97.2% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
@@ -224,13 +225,15 @@ the range over every clock pin of the unit:
 | `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
 | `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
 | `fm_dma` | 240.2 to 299.8 ps | 151.4 to 183.7 ps |
-| `fm_core` | 220.5 to 253.7 ps | 131.7 to 154.7 ps |
+| `fm_core` | 229.9 to 264.2 ps | 140.0 to 163.2 ps |
 | `fm_router` | 317.6 to 433.7 ps | 167.1 to 224.1 ps |
 | `fm_vlsu` | 222.3 to 273.2 ps | 134.2 to 170.5 ps |
 | `fm_memtile` | 391.0 to 667.4 ps | 244.2 to 423.5 ps |
+| `fm_vlane` | 253.5 to 311.9 ps | 140.0 to 177.9 ps |
+| `fm_icache` (fails fast-corner hold) | 322.5 to 372.9 ps | 195.1 to 230.3 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on the eleven routed netlists there are so far, and each
+netlist. It passes on all thirteen routed netlists, the instruction cache's included, and each
 unit's bench also passes on its synthesized netlist (`make gls-reset
 GLS_TOP=<unit> GLS_PARAMS=`).
 
@@ -257,19 +260,18 @@ top-level tests and missed coverage checks are listed in
   loads now request in 32 consecutive cycles, and the row is bound by the
   chained maximum and the NLU, so a small change in core or vector timing
   can still push it over.
-- Of the units and parts that `make pnr` lays out, eleven have been taken
-  to the end and pass: the router, the DMA, the core, the memory tile, the
-  event unit, the host registers, the network interface, the lane's NLU,
-  the vector sequencer, the load-store unit and the shared-memory bank. The
-  core's layout is of the RTL before the fixes of design review R-37 to
-  R-39. The memory tile passed on its second attempt, with the settings in
-  `mk/syn.mk`, and its -4 ps hold in the reorder buffer is closed (+45.7 ps
-  at the fast corner). `fm_icache` and the part `fm_vlane` have not been
-  laid out. The instruction cache (70,512 cells before placement) and one
-  lane (65,820) are larger than the size at which units were to be split,
-  and may not fit one layout. Layouts must run one at a time, because
-  detailed routing takes most of each run and up to 19.2 GB (the load-store
-  unit's).
+- Of the thirteen units and parts that `make pnr` lays out, twelve pass:
+  the router, the DMA, the core (on the RTL with the fixes of design review
+  R-37 to R-39), the memory tile (second attempt, its -4 ps reorder-buffer
+  hold closed), the event unit, the host registers, the network interface,
+  one lane, the lane's NLU, the vector sequencer, the load-store unit and
+  the shared-memory bank. The instruction cache's first layout routed with
+  no DRC violation but misses fast-corner hold by 3.4 ps on three paths
+  from its install data register into a data macro's write-data pin, the
+  case the shared-memory bank had with the 5 ps hold margin. Its second
+  attempt, with the 20 ps hold margin of the bank and the memory tile, has
+  not run. Layouts must run one at a time, because detailed routing takes
+  most of each run and up to 23.5 GB (the instruction cache's).
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
   cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). It passes
