@@ -3012,9 +3012,9 @@ pipe valid of the lane, passes. Each bench was shown to fail on a copy of
 its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
-default parameters (the large build). Of the routed netlists, those of the
-thirteen units all pass, the instruction cache's included, although its
-layout misses hold.
+default parameters (the large build), and on the routed netlists of all
+thirteen, the instruction cache's included, although its layout misses
+hold.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1

@@ -233,8 +233,8 @@ the range over every clock pin of the unit:
 | `fm_icache` (fails fast-corner hold) | 322.5 to 372.9 ps | 195.1 to 230.3 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on all thirteen routed netlists, the instruction cache's included, and each
-unit's bench also passes on its synthesized netlist (`make gls-reset
+netlist. It passes on all thirteen, the instruction cache's included, and
+each unit's bench also passes on its synthesized netlist (`make gls-reset
 GLS_TOP=<unit> GLS_PARAMS=`).
 
 ## Known issues
