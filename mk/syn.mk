@@ -41,6 +41,7 @@ syn_cts_args_fm_memtile := -sink_clustering_enable -repair_clock_nets -macro_clu
 SYN_HOLD_MARGIN ?=
 syn_hold_margin_fm_tcdm_bank := 20
 syn_hold_margin_fm_memtile := 20
+syn_hold_margin_fm_icache := 20
 
 # Keep unit hierarchy in Yosys so that each distinct unit is mapped once and
 # the full-size top stays within the memory of one machine
