@@ -243,7 +243,7 @@ module fm_dma_queue
       if (!i_reg_req.we) begin
         if (is_stage) rsp_r.rdata <= stage_r[core][reg_word[3:0]];
         if (is_push) rsp_r.rdata <= push_refused ? 32'hFFFF_FFFF : 32'(tail_r);
-        if (is_status) rsp_r.rdata <= {23'd0, o_busy, 4'd0, 4'(count_r)};
+        if (is_status) rsp_r.rdata <= {23'd0, o_queue_nonempty, 4'd0, 4'(count_r)};
         if (is_desc_status) rsp_r.rdata <= 32'(desc_status_r[reg_word[2:0]]);
       end
     end

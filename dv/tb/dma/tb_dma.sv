@@ -922,6 +922,30 @@ module tb_dma;
     finish_test("throughput with 200-cycle latency", errors_at_start);
   endtask
 
+  // A STATUS read in the cycle after another core's register access, on an
+  // idle DMA, must read zero: that access's response is no DMA work.
+  task automatic test_status_after_access();
+    int errors_at_start = errors;
+    @(negedge clk);
+    reg_valid <= 1'b1;
+    reg_req.addr <= {4'h1, REG_SRC};
+    reg_req.we <= 1'b1;
+    reg_req.wdata <= '0;
+    reg_req.be <= 4'hF;
+    reg_req.core <= 2'(0);
+    do @(posedge clk); while (!reg_ready);
+    @(negedge clk);
+    reg_req.addr <= {4'h1, REG_STATUS};
+    reg_req.we <= 1'b0;
+    reg_req.core <= 2'(CORES - 1);
+    do @(posedge clk); while (!reg_ready);
+    @(negedge clk);
+    reg_valid <= 1'b0;
+    if (!reg_rsp_valid) fail("no response to the STATUS read");
+    else if (reg_rsp.rdata != 0) fail($sformatf("STATUS %h after an access on an idle DMA", reg_rsp.rdata));
+    finish_test("STATUS after another core's access", errors_at_start);
+  endtask
+
   initial begin
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(seed));
@@ -948,6 +972,7 @@ module tb_dma;
     test_abort();
     test_reset();
     test_throughput();
+    test_status_after_access();
 
     $display("max network bursts outstanding %0d", max_outstanding);
     $display("dma: %0d passed, %0d failed", passed, failed);
