@@ -133,6 +133,11 @@ At most 16 reads and 16 writes are outstanding, each with its own ID, so
 the DRAM controller may complete them in any order. ``SLVERR`` and
 ``DECERR`` are both reported to the requester as an error response.
 
+The DRAM controller must be reset with the block by ``i_rst_n``. As AXI4
+requires of a subordinate, it then drives ``bvalid`` and ``rvalid`` low during
+the reset and answers no request made before it, so the tied-high ``bready``
+and ``rready`` complete no transfer in reset.
+
 .. list-table:: Power and interrupts, one bit per cluster
    :header-rows: 1
 
@@ -2091,6 +2096,9 @@ the Q-channel handshake itself.
    * - ``o_qactive``
      - low
      - 0 to E+2
+   * - ``o_axi_bready``, ``o_axi_rready``
+     - high
+     - every cycle (tied high)
 
 A Q-channel stop asserts the cluster reset two cycles after the cycle D in
 which the cluster decides to accept (the drain is complete and no deny
