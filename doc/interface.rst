@@ -440,9 +440,10 @@ The command is checked in this order:
      - ``cmderr`` = 4. The command is abandoned.
 
 A command is busy from its write until the core answers. A read writes the
-value into ``data0``. While busy, a write to ``command``, ``abstractcs`` or
-``data0`` and a read of ``data0`` set ``cmderr`` to 1 if it is 0, and have no
-other effect. ``cmderr`` keeps its first error until written with ones.
+value into ``data0``. While busy, a write to ``command``, ``abstractcs``,
+``abstractauto`` or ``data0`` and a read of ``data0`` set ``cmderr`` to 1 if
+it is 0, and have no other effect. ``cmderr`` keeps its first error until
+written with ones.
 
 The DMI request of an access to the ``DMI[n]`` window is made in its first
 access cycle. Every command ends at most 2 cycles after its own DMI request,
@@ -484,7 +485,8 @@ that succeeds.
    * - 3
      - The address is not a multiple of 4. Nothing goes to the bus.
    * - 4
-     - ``sbaccess`` is not 2. Nothing goes to the bus.
+     - ``sbaccess`` is not 2. Nothing goes to the bus. This takes
+       precedence over 3.
 
 System bus accesses are not affected by ``ndmreset``. An access that is in
 flight when ``dmactive`` is cleared still completes on the bus, ``sbbusy``
@@ -540,7 +542,9 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x040 + 4b``
      - ``BAR_MASK[b]``
      - RW
-     - Participant cores of barrier ``b`` (``b`` = 0 to 7). Reset 0.
+     - Participant cores of barrier ``b`` (``b`` = 0 to 7), one bit per
+       core. Bits of cores that the build does not have read as zero.
+       Reset 0.
    * - ``0x060 + 4b``
      - ``BAR_ARRIVE[b]``
      - WO
@@ -559,7 +563,7 @@ Event and barrier unit (``0x1F00_0000``)
      - RO
      - Enabled-cycle counter of unit ``u``: cores 0 to 3, vector units 4
        to 7, DMA 8, instruction cache 9, shared memory 10. Units that the
-       build does not have read zero.
+       build does not have read zero. Reset 0 by the cluster reset.
 
 .. list-table:: Event status bits
    :header-rows: 1
@@ -572,18 +576,20 @@ Event and barrier unit (``0x1F00_0000``)
      - DMA descriptor completed, set in every core.
    * - 9
      - A doorbell bit is pending, set in every core while ``DOORBELL`` is
-       nonzero and re-set by every host write.
+       nonzero and by every host write that sets a bit.
    * - 10
      - Software event.
    * - 11
      - A posted store of this core failed.
 
 An event that arrives in the same cycle as a write that clears its
-``EVT_STATUS`` bit leaves the bit set.
+``EVT_STATUS`` bit leaves the bit set. A ``DOORBELL`` bit that the host sets
+in the cycle in which a core clears it also stays set.
 
 A barrier releases in the cycle in which its last participant arrives. A
-core that arrives twice before the release counts once. Writing
-``BAR_MASK[b]`` clears the arrivals of barrier ``b``.
+core that arrives twice before the release counts once, and an arrival of a
+core that is not a participant is ignored. Writing ``BAR_MASK[b]`` clears
+the arrivals of barrier ``b``.
 
 A wait load to ``EVT_WAIT`` is answered as soon as
 ``EVT_STATUS & EVT_MASK`` is nonzero, without clearing anything. While it
@@ -597,10 +603,11 @@ DMA (``0x1F00_1000``)
 ~~~~~~~~~~~~~~~~~~~~~
 
 A descriptor is staged in per-core registers and pushed with a read of
-``PUSH``. A transfer copies ``COUNT2 x COUNT1`` rows of ``LENGTH`` bytes.
-Row ``(i, j)`` starts at ``SRC + i * SRC_STRIDE2 + j * SRC_STRIDE1`` and
-goes to ``DST + i * DST_STRIDE2 + j * DST_STRIDE1``, with ``i`` the outer
-index. A one-dimensional transfer has both counts equal to one.
+``PUSH``. The staging registers are not reset. A transfer copies
+``COUNT2 x COUNT1`` rows of ``LENGTH`` bytes. Row ``(i, j)`` starts at
+``SRC + i * SRC_STRIDE2 + j * SRC_STRIDE1`` and goes to
+``DST + i * DST_STRIDE2 + j * DST_STRIDE1``, with ``i`` the outer index.
+A one-dimensional transfer has both counts equal to one.
 
 .. list-table::
    :header-rows: 1
@@ -654,7 +661,8 @@ index. A one-dimensional transfer has both counts equal to one.
    * - ``0x28``
      - ``STATUS``
      - RO
-     - ``[3:0]`` descriptors queued or active, ``[8]`` busy.
+     - ``[3:0]`` descriptors queued or active, ``[8]`` busy (set while
+       ``[3:0]`` is nonzero).
    * - ``0x2C``
      - ``ABORT``
      - WO
@@ -665,8 +673,9 @@ index. A one-dimensional transfer has both counts equal to one.
      - Status of descriptor ID ``d``: 0 pending, 1 done, 2 error,
        3 aborted. A push of ID ``d`` sets it to pending. Reset value 1.
 
-Addresses, strides and lengths must be multiples of four, and each count at
-least one. Otherwise the descriptor completes with error and moves no data.
+Addresses, strides and lengths must be multiples of four, and ``LENGTH``,
+``COUNT1`` and ``COUNT2`` must lie in the ranges of the table. Otherwise the
+descriptor completes with error and moves no data.
 It still completes in push order, after the descriptors queued before it.
 Strides are signed two's complement. The bursts of a later descriptor may
 run before an earlier descriptor completes, so software waits for a
