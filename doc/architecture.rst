@@ -900,6 +900,8 @@ been written.
      - Reduction tree across lanes
    * - ``fm_vlane``
      - Register-file slice, SIMD ALU, multiply pipe, one ``fm_nlu``
+   * - ``fm_valu_element``
+     - One byte, halfword or word slice of the lane ALU
    * - ``fm_vmul``
      - Seven-stage multiply pipe of one lane
    * - ``fm_vlsu``
