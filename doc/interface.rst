@@ -268,8 +268,9 @@ The APB register block is reset by ``i_rst_n`` only.
      - ``QSTATE``
      - RO
      - 0
-     - Two bits per cluster: 0 run, 1 request pending, 2 stopped,
-       3 denied.
+     - Two bits per cluster, decoded from its Q-channel ports: 3 (denied)
+       while QDENY is high, otherwise 2 (stopped) while QACCEPTn is low,
+       otherwise 1 (request pending) while QREQn is low, otherwise 0 (run).
    * - ``0x400 + 4n``
      - ``DMI[n]``
      - RW
@@ -293,8 +294,10 @@ registers. Harts are numbered as in ``mhartid`` (cluster times cores per
 cluster plus core).
 
 Every access to the DMI window takes exactly one wait state, so a DMI access
-is a setup cycle and two access cycles. The debug module is reset by
-``i_rst_n`` only, and ``ndmreset`` does not reset it.
+is a setup cycle and two access cycles. The one exception is a write with a
+strobe clear, which is answered with PSLVERR at once and never reaches the
+debug module. The debug module is reset by ``i_rst_n`` only, and
+``ndmreset`` does not reset it.
 
 Registers
 ~~~~~~~~~
