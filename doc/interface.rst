@@ -560,7 +560,7 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x084``
      - ``DOORBELL``
      - RO/W1C
-     - Doorbell bits set by the host.
+     - Doorbell bits set by the host. Reset 0 by the block reset only.
    * - ``0x100 + 4u``
      - ``ACTIVITY[u]``
      - RO
