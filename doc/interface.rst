@@ -133,6 +133,11 @@ At most 16 reads and 16 writes are outstanding, each with its own ID, so
 the DRAM controller may complete them in any order. ``SLVERR`` and
 ``DECERR`` are both reported to the requester as an error response.
 
+The DRAM controller must be reset with the block by ``i_rst_n``. As AXI4
+requires of a subordinate, it then drives ``bvalid`` and ``rvalid`` low during
+the reset and answers no request made before it, so the tied-high ``bready``
+and ``rready`` complete no transfer in reset.
+
 .. list-table:: Power and interrupts, one bit per cluster
    :header-rows: 1
 
@@ -263,8 +268,9 @@ The APB register block is reset by ``i_rst_n`` only.
      - ``QSTATE``
      - RO
      - 0
-     - Two bits per cluster: 0 run, 1 request pending, 2 stopped,
-       3 denied.
+     - Two bits per cluster, decoded from its Q-channel ports: 3 (denied)
+       while QDENY is high, otherwise 2 (stopped) while QACCEPTn is low,
+       otherwise 1 (request pending) while QREQn is low, otherwise 0 (run).
    * - ``0x400 + 4n``
      - ``DMI[n]``
      - RW
@@ -288,8 +294,10 @@ registers. Harts are numbered as in ``mhartid`` (cluster times cores per
 cluster plus core).
 
 Every access to the DMI window takes exactly one wait state, so a DMI access
-is a setup cycle and two access cycles. The debug module is reset by
-``i_rst_n`` only, and ``ndmreset`` does not reset it.
+is a setup cycle and two access cycles. The one exception is a write with a
+strobe clear, which is answered with PSLVERR at once and never reaches the
+debug module. The debug module is reset by ``i_rst_n`` only, and
+``ndmreset`` does not reset it.
 
 Registers
 ~~~~~~~~~
@@ -435,9 +443,10 @@ The command is checked in this order:
      - ``cmderr`` = 4. The command is abandoned.
 
 A command is busy from its write until the core answers. A read writes the
-value into ``data0``. While busy, a write to ``command``, ``abstractcs`` or
-``data0`` and a read of ``data0`` set ``cmderr`` to 1 if it is 0, and have no
-other effect. ``cmderr`` keeps its first error until written with ones.
+value into ``data0``. While busy, a write to ``command``, ``abstractcs``,
+``abstractauto`` or ``data0`` and a read of ``data0`` set ``cmderr`` to 1 if
+it is 0, and have no other effect. ``cmderr`` keeps its first error until
+written with ones.
 
 The DMI request of an access to the ``DMI[n]`` window is made in its first
 access cycle. Every command ends at most 2 cycles after its own DMI request,
@@ -479,7 +488,8 @@ that succeeds.
    * - 3
      - The address is not a multiple of 4. Nothing goes to the bus.
    * - 4
-     - ``sbaccess`` is not 2. Nothing goes to the bus.
+     - ``sbaccess`` is not 2. Nothing goes to the bus. This takes
+       precedence over 3.
 
 System bus accesses are not affected by ``ndmreset``. An access that is in
 flight when ``dmactive`` is cleared still completes on the bus, ``sbbusy``
@@ -535,7 +545,9 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x040 + 4b``
      - ``BAR_MASK[b]``
      - RW
-     - Participant cores of barrier ``b`` (``b`` = 0 to 7). Reset 0.
+     - Participant cores of barrier ``b`` (``b`` = 0 to 7), one bit per
+       core. Bits of cores that the build does not have read as zero.
+       Reset 0.
    * - ``0x060 + 4b``
      - ``BAR_ARRIVE[b]``
      - WO
@@ -548,13 +560,13 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x084``
      - ``DOORBELL``
      - RO/W1C
-     - Doorbell bits set by the host.
+     - Doorbell bits set by the host. Reset 0 by the block reset only.
    * - ``0x100 + 4u``
      - ``ACTIVITY[u]``
      - RO
      - Enabled-cycle counter of unit ``u``: cores 0 to 3, vector units 4
        to 7, DMA 8, instruction cache 9, shared memory 10. Units that the
-       build does not have read zero.
+       build does not have read zero. Reset 0 by the cluster reset.
 
 .. list-table:: Event status bits
    :header-rows: 1
@@ -567,18 +579,20 @@ Event and barrier unit (``0x1F00_0000``)
      - DMA descriptor completed, set in every core.
    * - 9
      - A doorbell bit is pending, set in every core while ``DOORBELL`` is
-       nonzero and re-set by every host write.
+       nonzero and by every host write that sets a bit.
    * - 10
      - Software event.
    * - 11
      - A posted store of this core failed.
 
 An event that arrives in the same cycle as a write that clears its
-``EVT_STATUS`` bit leaves the bit set.
+``EVT_STATUS`` bit leaves the bit set. A ``DOORBELL`` bit that the host sets
+in the cycle in which a core clears it also stays set.
 
 A barrier releases in the cycle in which its last participant arrives. A
-core that arrives twice before the release counts once. Writing
-``BAR_MASK[b]`` clears the arrivals of barrier ``b``.
+core that arrives twice before the release counts once, and an arrival of a
+core that is not a participant is ignored. Writing ``BAR_MASK[b]`` clears
+the arrivals of barrier ``b``.
 
 A wait load to ``EVT_WAIT`` is answered as soon as
 ``EVT_STATUS & EVT_MASK`` is nonzero, without clearing anything. While it
@@ -592,10 +606,11 @@ DMA (``0x1F00_1000``)
 ~~~~~~~~~~~~~~~~~~~~~
 
 A descriptor is staged in per-core registers and pushed with a read of
-``PUSH``. A transfer copies ``COUNT2 x COUNT1`` rows of ``LENGTH`` bytes.
-Row ``(i, j)`` starts at ``SRC + i * SRC_STRIDE2 + j * SRC_STRIDE1`` and
-goes to ``DST + i * DST_STRIDE2 + j * DST_STRIDE1``, with ``i`` the outer
-index. A one-dimensional transfer has both counts equal to one.
+``PUSH``. The staging registers are not reset. A transfer copies
+``COUNT2 x COUNT1`` rows of ``LENGTH`` bytes. Row ``(i, j)`` starts at
+``SRC + i * SRC_STRIDE2 + j * SRC_STRIDE1`` and goes to
+``DST + i * DST_STRIDE2 + j * DST_STRIDE1``, with ``i`` the outer index.
+A one-dimensional transfer has both counts equal to one.
 
 .. list-table::
    :header-rows: 1
@@ -649,7 +664,8 @@ index. A one-dimensional transfer has both counts equal to one.
    * - ``0x28``
      - ``STATUS``
      - RO
-     - ``[3:0]`` descriptors queued or active, ``[8]`` busy.
+     - ``[3:0]`` descriptors queued or active, ``[8]`` busy (set while
+       ``[3:0]`` is nonzero).
    * - ``0x2C``
      - ``ABORT``
      - WO
@@ -660,8 +676,9 @@ index. A one-dimensional transfer has both counts equal to one.
      - Status of descriptor ID ``d``: 0 pending, 1 done, 2 error,
        3 aborted. A push of ID ``d`` sets it to pending. Reset value 1.
 
-Addresses, strides and lengths must be multiples of four, and each count at
-least one. Otherwise the descriptor completes with error and moves no data.
+Addresses, strides and lengths must be multiples of four, and ``LENGTH``,
+``COUNT1`` and ``COUNT2`` must lie in the ranges of the table. Otherwise the
+descriptor completes with error and moves no data.
 It still completes in push order, after the descriptors queued before it.
 Strides are signed two's complement. The bursts of a later descriptor may
 run before an earlier descriptor completes, so software waits for a
@@ -2091,6 +2108,9 @@ the Q-channel handshake itself.
    * - ``o_qactive``
      - low
      - 0 to E+2
+   * - ``o_axi_bready``, ``o_axi_rready``
+     - high
+     - every cycle (tied high)
 
 A Q-channel stop asserts the cluster reset two cycles after the cycle D in
 which the cluster decides to accept (the drain is complete and no deny
