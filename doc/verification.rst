@@ -170,8 +170,9 @@ Tests
 
 Each test is one run of the harness, selected with ``+test=NAME``. The
 Builds column says where ``make test-top-release`` runs a test. ``make
-test`` runs the tests of ``TOP_TESTS_SAME_PER_CLUSTER`` in ``mk/top.mk``
-and the random programs on the small build only (see Run time). A test
+test`` runs the tests of ``TOP_TESTS_SAME_PER_CLUSTER`` and
+``TOP_TESTS_SAME_PER_BUILD`` in ``mk/top.mk`` and the random programs on
+the small build only (see Run time). A test
 prints one result line, for example
 ``top large softmax_random seed=1: PASS cycles=253 cold=280 together=253,253,255,253 (cold=253,253,255,253, starts within 27 cycles) worst=2.16e-05 compare=lockstep (1533 commits) timed=42``.
 
@@ -423,6 +424,19 @@ prints one result line, for example
        reference and a byte copy of the same descriptors in the harness,
        and every descriptor must complete with status done.
      -
+   * - ``axi_outstanding``
+     - both
+     - Core 0 of every cluster runs, and the DRAM model answers the data
+       after 900 to 1100 cycles. Cluster 0 loads 4 KiB into its shared
+       memory while cluster 1 loads 8 KiB, and after a host barrier cluster
+       0 writes its 4 KiB back four times while cluster 1 loads 8 KiB more
+       and then writes all 16 KiB back. Both clusters read at the start and
+       write at the end, so the two DMAs can want more than 16 transfers
+       of one kind at once. The model must see at most 16 reads and 16 writes
+       outstanding (its protocol check), exactly 16 of each at its peak,
+       and 16 of both in one cycle. Every byte written to DRAM must equal
+       its source and the reference.
+     -
    * - ``mesh_vector``
      - both
      - Every core of every cluster stores a vector into the next cluster's
@@ -490,6 +504,25 @@ prints one result line, for example
        ``vfirst.m`` with a nonzero ``vstart`` must raise an
        illegal-instruction exception and leave ``vstart`` as it was, and a
        few instructions with vl 0 must write nothing.
+     -
+   * - ``vlsu_timing``
+     - both
+     - Core 0 of cluster 0 alone fills its shared memory from DRAM with the
+       DMA and runs each case twice, and a monitor on the vector unit's lane
+       ports times the second pass. Every access has a window of its own
+       in which the lanes of a batch fall on different banks. The LMUL 8
+       ``vle32.v``, ``vse32.v`` and ``vlse32.v`` (stride 8) must take 16
+       batches on consecutive cycles with every lane requesting, and
+       ``vle8.v`` at base mod 4 = 2 one batch for 4 bytes and two for
+       4 x ``LANES`` bytes. Between two LMUL 8 loads the gap must be 0,
+       2 behind a masked one and 6 before a masked one, and a load of the
+       words of the store before it must make its first request 6 cycles
+       after the store's last grant. Eight LMUL 1 loads must request without
+       a gap, and each fifth access at least 9 cycles after the last
+       request of the first. Every request must be granted in the cycle it
+       is made, and the windows and loaded registers must match the
+       reference. These are the figures of Interface specification, Vector
+       memory timing.
      -
    * - ``vector_chain``
      - both
@@ -1500,8 +1533,9 @@ to compile each file once and to keep both cores busy:
   runs the whole test only when it survives that pass (see Mutants).
 * Tests of logic that each cluster, core or hart has once, which the small
   build exercises exactly as the large one does, run on the small build
-  only. ``make test-top-release`` adds their large-build runs (see Run
-  time).
+  only, as do ``vlsu_timing`` and ``axi_outstanding``, whose lane timing
+  and AXI limits are the same in both builds. ``make test-top-release``
+  adds their large-build runs (see Run time).
 * Every formal proof is a make job of its own, and the proofs run while
   the large harness is compiled.
 * ``test-vector`` takes known issues from the same list. A check of the
@@ -1984,9 +2018,12 @@ in the Tests section or the paragraph after the table says otherwise.
      - Every ordered pair of pipes as RAW, WAR and WAW at LMUL 1 to 8
      -
    * - Vector memory timing
-     - none
-     - Batch counts and gaps between accesses
-     - Unit only (``make test-vector``)
+     - ``vlsu_timing``
+     - Batch counts of unit-stride, strided and unaligned byte accesses,
+       and every gap and bound of the table, at the lane ports of one core
+       with every bank granting
+     - First request 8 cycles after acceptance: unit only (``make
+       test-vector``)
    * - ``vdot4``, ``vdot4u``, ``vrequant``
      - ``gemm``, ``vector_ops``
      - A 64x64x64 INT8 GEMM equal to the harness's product, and every form
@@ -2108,12 +2145,13 @@ in the Tests section or the paragraph after the table says otherwise.
        ``sbbusyerror``
      -
    * - AXI IDs, bursts and backpressure
-     - Every test, ``dma_random``, ``mesh_read_stall``, ``mesh_drain``
+     - Every test, ``dma_random``, ``mesh_read_stall``, ``mesh_drain``,
+       ``axi_outstanding``
      - The DRAM model checks its protocol rules in every test, with
        responses out of order and interleaved. Bursts of every length,
-       and reads held for thousands of cycles
-     - 16 reads and 16 writes in flight: cover point only (``make
-       coverage``)
+       reads held for thousands of cycles, and 16 reads and 16 writes in
+       flight at once with more wanted
+     -
    * - AXI ordering and errors
      - ``ordering``, ``mesh_order``, ``random_errors_N``, ``dma_queue``
      - The bridge's hold rule, and SLVERR and DECERR on reads and writes
@@ -2160,6 +2198,13 @@ failed on a store to an unmapped peripheral offset, which the store trace
 shows and the reference model had dropped. The model now keeps such a store
 in its store stream, as the trace does. ``nlu_corners`` first failed on
 ``vrecmul.vx`` with v = 2 and sum = 1 (design review R-41).
+
+``vlsu_timing`` and ``axi_outstanding`` pass on seeds 1 to 3 of the small
+build. Every timing figure came out as the table gives it, with a distance
+of exactly 9 to each fifth access of the LMUL 1 run, and the DRAM model saw
+16 reads and 16 writes together for 845 to 907 cycles of the run. Neither
+has run on the large build yet, where only ``make test-top-release`` runs
+them.
 
 Formal proofs
 -------------

@@ -22,13 +22,13 @@ TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchanne
 	qchannel_drain_limit
 TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
 	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic mesh_order mesh_dma mesh_drain reset_epoch \
-	reset_epoch_load mesh_drain_loads reset_ndmreset_dma dma_random
+	reset_epoch_load mesh_drain_loads reset_ndmreset_dma dma_random axi_outstanding
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted reset_idle_cluster counters_software counters_vector_stall counters_gated \
 	counters_abstract
 TOP_TESTS_GATING := gating_barrier barrier_release
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
-TOP_TESTS_VLSU := fence_vector_store
+TOP_TESTS_VLSU := fence_vector_store vlsu_timing
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
@@ -52,7 +52,8 @@ TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_sm
 # build only, and make test-top-release adds their large-build runs. The
 # random programs exercise one hart at a time, so make test runs them on the
 # small build, and make test-top-release on the large one too. Every other
-# test runs on both builds.
+# test, apart from those of TOP_TESTS_SAME_PER_BUILD below, runs on both
+# builds.
 TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	qchannel_fetch_enable qchannel_vector power_barrier power_barrier_activity wfi_doorbell wfi_interrupt \
 	wfi_bus_error power_store_error debug_run_control debug_registers debug_step debug_sba debug_barrier_halt \
@@ -60,11 +61,15 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
 	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset \
 	qchannel_drain_limit $(TOP_TESTS_RULES)
+# The lane request timing of one vector unit and the AXI bridge's limits are
+# the same in both builds, so these too run on the large build only in
+# make test-top-release
+TOP_TESTS_SAME_PER_BUILD := vlsu_timing axi_outstanding
 TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
 TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
 TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
-TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large)) \
+TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(TOP_TESTS_SAME_PER_BUILD) $(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_RELEASE_ERROR_SEEDS_large))
 TOP_TESTS_large := $(filter-out $(TOP_TESTS_RELEASE_large),$(TOP_TESTS_ALL_large))
 
@@ -86,11 +91,11 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAM
 TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_VECTOR_PROGRAMS := vector_ops vector_chain
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGRAMS)))
-TOP_PROGRAMS += $(SW_BUILD)/top/fence_vector_store.elf
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,fence_vector_store.elf vlsu_timing.elf)
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_TESTS_RULES)))
-TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf)
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf axi_outstanding.elf)
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))
@@ -124,8 +129,10 @@ top_power_sv := $(addprefix dv/harness/,fm_dv_gate_monitor.sv fm_dv_wake_monitor
 	fm_dv_power_bind.sv)
 # The debug module's port monitor rides with the power monitors, which every build has
 top_power_sv += dv/harness/fm_dv_debug_monitor.sv dv/harness/fm_dv_debug_bind.sv
-# So do the cycle profile monitors of the kernels
-top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monitor.sv fm_dv_profile_bind.sv)
+# So do the cycle profile monitors of the kernels and the lane request watch of
+# the vector timing test
+top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monitor.sv fm_dv_lane_monitor.sv \
+	fm_dv_profile_bind.sv)
 # And the request watch of the reset tests
 top_power_sv += dv/harness/fm_dv_reset_monitor.sv dv/harness/fm_dv_reset_bind.sv
 top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.sv fm_dv_cover_bind.sv)

@@ -42,3 +42,14 @@ bind fm_vector fm_dv_vector_monitor #(
     .i_tcdm_valid   (o_tcdm_req_valid),
     .i_tcdm_ready   (i_tcdm_req_ready)
 );
+
+bind fm_vector fm_dv_lane_monitor #(
+    .LANES(LANES)
+) u_dv_lane_requests (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .i_hart_id(i_hart_id),
+    .i_valid  (o_tcdm_req_valid),
+    .i_request(o_tcdm_req),
+    .i_ready  (i_tcdm_req_ready)
+);

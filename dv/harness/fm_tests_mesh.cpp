@@ -1474,6 +1474,87 @@ std::string test_dma_random(Sim &sim, const Options &options) {
                 read_lengths, write_lengths, sim.dram.settings.describe().c_str(), run.mode().c_str());
 }
 
+// AXI reads and writes in flight
+
+// Interface specification, Top-level ports: at most 16 reads and 16 writes
+// outstanding
+constexpr unsigned kAxiLimit = 16;
+
+// Core 0 of every cluster runs, and the clusters meet at a host barrier.
+// Before it, cluster 0 loads 4 KiB from DRAM and cluster 1 loads 8 KiB. After
+// it, cluster 0 writes its 4 KiB back four times while cluster 1 loads 8 KiB
+// more and then writes all 16 KiB back. The data take 900 to 1100 cycles,
+// longer than the W beats of 16 bursts, so the writes reach 16 before the
+// first reads after the barrier return. Both clusters read before the
+// barrier and both write at the end, which can ask for more than 16 of one
+// kind at once.
+std::string test_axi_outstanding(Sim &sim, const Options &options) {
+  start(sim, 400000);
+  MeshRun mesh(sim, program_path(options, "top/axi_outstanding"));
+  struct Region {
+    const char *name;
+    uint32_t base;
+    std::vector<uint8_t> bytes;
+  };
+  std::vector<Region> regions;
+  for (const char *name : {"axi_first_source", "axi_first_target", "axi_second_source", "axi_second_target"}) {
+    const uint32_t base = mesh.run.program.symbol(name);
+    regions.push_back({name, base, mesh.run.preload_random(name)});
+    sim.dram.add_delay_range(base, static_cast<uint32_t>(regions.back().bytes.size()), 900, 1100);
+  }
+  // Slow W and AW handshakes would stretch 16 bursts of write data past the latency
+  sim.dram.settings.aw_stall = std::min(sim.dram.settings.aw_stall, 0.3);
+  sim.dram.settings.w_stall = std::min(sim.dram.settings.w_stall, 0.3);
+
+  unsigned reads_max = 0;
+  unsigned writes_max = 0;
+  uint64_t both_full = 0;
+  sim.on_edge = [&](const Vfm_dut &) {
+    const unsigned reads = sim.dram.reads_outstanding();
+    const unsigned writes = sim.dram.writes_outstanding();
+    reads_max = std::max(reads_max, reads);
+    writes_max = std::max(writes_max, writes);
+    if (reads == kAxiLimit && writes == kAxiLimit) ++both_full;
+  };
+  uint32_t fetch_mask = 0;
+  for (unsigned c = 0; c < kBuild.clusters; ++c) fetch_mask |= 1u << (c * kBuild.cores);
+  mesh.boot(fetch_mask);
+  mesh.finish_passed(300000);
+  sim.on_edge = nullptr;
+  const uint64_t cycles = sim.env.cycle;
+
+  // Byte by byte against the sources
+  auto expect_copy = [&](const Region &source, const Region &target) {
+    std::vector<uint8_t> seen(target.bytes.size());
+    sim.dram.read(target.base, seen.data(), seen.size());
+    size_t wrong = 0;
+    size_t at = 0;
+    for (size_t i = 0; i < seen.size(); ++i) {
+      if (seen[i] != source.bytes[i % source.bytes.size()] && wrong++ == 0) at = i;
+    }
+    if (wrong) {
+      throw TestFailure(format("%zu bytes of %s differ from %s, first at 0x%08x (0x%02x, expected 0x%02x)", wrong,
+                               target.name, source.name, target.base + static_cast<uint32_t>(at), seen[at],
+                               source.bytes[at % source.bytes.size()]));
+    }
+  };
+  expect_copy(regions[0], regions[1]);
+  expect_copy(regions[2], regions[3]);
+  mesh.compare("axi_first_target", "axi_second_target_end");
+
+  const std::string figures =
+      format("most reads in flight %u, most writes %u, %llu cycles with %u of each", reads_max, writes_max,
+             static_cast<unsigned long long>(both_full), kAxiLimit);
+  if (reads_max != kAxiLimit || writes_max != kAxiLimit ||
+      sim.dram.cover["reads_outstanding_max"] != kAxiLimit || sim.dram.cover["writes_outstanding_max"] != kAxiLimit) {
+    throw TestFailure(format("%s, expected %u of each", figures.c_str(), kAxiLimit));
+  }
+  if (both_full == 0) throw TestFailure(format("%s, expected both at once", figures.c_str()));
+  return format("cycles=%llu %s, %zu bytes checked, data latency 900-1100, axi: %s compare=%s",
+                static_cast<unsigned long long>(cycles), figures.c_str(), regions[1].bytes.size() + regions[3].bytes.size(),
+                sim.dram.settings.describe().c_str(), mesh.mode().c_str());
+}
+
 const RegisterTests registered({
     {"mesh_traffic", false, test_mesh_traffic},
     {"dma_queue", false, test_dma_queue},
@@ -1493,6 +1574,7 @@ const RegisterTests registered({
     {"mesh_dma", false, test_mesh_dma},
     {"reset_ndmreset_dma", false, test_reset_ndmreset_dma},
     {"dma_random", false, test_dma_random},
+    {"axi_outstanding", false, test_axi_outstanding},
 });
 
 }  // namespace

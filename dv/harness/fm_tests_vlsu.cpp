@@ -1,5 +1,7 @@
-// Top-level tests of vector memory ordering against the rest of the hart
+// Top-level tests of vector memory ordering against the rest of the hart, and of lane request timing
 #include "fm_test_util.h"
+
+#include <algorithm>
 
 namespace fmh {
 
@@ -12,10 +14,203 @@ std::string test_fence_vector_store(Sim &sim, const Options &options) {
                       600000);
 }
 
+// What fm_dv_lane_monitor reports for hart 0, stamped with the harness cycle
+struct LaneRequest {
+  uint64_t cycle;
+  unsigned lane;
+  uint32_t address;
+  bool write;
+  bool granted;
+};
+
+struct LaneLog {
+  const uint64_t *cycle = nullptr;
+  bool armed = false;
+  std::vector<LaneRequest> requests;
+};
+
+LaneLog &lane_log() {
+  static LaneLog log;
+  return log;
+}
+
+// Windows of the program's second pass, one per access
+constexpr uint32_t kTimingWindow = 0x200;
+constexpr uint32_t kTimingPass = kTcdmBase + 0x4000;
+
+// Interface specification, Vector memory timing
+constexpr int64_t kBackToBackGap = 0;
+constexpr int64_t kMaskedFirstGap = 2;
+constexpr int64_t kMaskedSecondGap = 6;
+constexpr int64_t kOverlapGap = 6;
+constexpr int64_t kFifthAccessDistance = 9;
+
+// Requests of one access, found by its window
+struct Span {
+  int64_t first = -1;
+  int64_t last = -1;
+  int64_t last_grant = -1;
+  unsigned cycles = 0;
+  unsigned requests = 0;
+  unsigned waits = 0;
+  unsigned full_cycles = 0;
+};
+
+Span span_of(unsigned window, int write = -1) {
+  const uint32_t low = kTimingPass + window * kTimingWindow;
+  Span span;
+  unsigned lanes_now = 0;
+  for (const LaneRequest &request : lane_log().requests) {
+    if (request.address < low || request.address >= low + kTimingWindow) continue;
+    if (write >= 0 && request.write != (write == 1)) continue;
+    const int64_t cycle = static_cast<int64_t>(request.cycle);
+    if (cycle != span.last) {
+      if (span.last >= 0 && lanes_now == kBuild.lanes) ++span.full_cycles;
+      ++span.cycles;
+      lanes_now = 0;
+    }
+    if (span.first < 0) span.first = cycle;
+    span.last = cycle;
+    ++lanes_now;
+    ++span.requests;
+    if (request.granted) {
+      span.last_grant = cycle;
+    } else {
+      ++span.waits;
+    }
+  }
+  if (span.last >= 0 && lanes_now == kBuild.lanes) ++span.full_cycles;
+  return span;
+}
+
+int64_t gap(const Span &a, const Span &b) { return b.first - a.last - 1; }
+
+// Core 0 of cluster 0 alone runs each case twice, and the harness measures
+// the second pass, whose code is warm, at the lane ports. Unit-stride
+// windows put the lanes of a batch on consecutive words and the strided load
+// uses two-word steps, so every bank grants every request at once, as the
+// table of the specification assumes.
+std::string test_vlsu_timing(Sim &sim, const Options &options) {
+  start(sim, 700000);
+  ProgramRun run(sim, program_path(options, "top/vlsu_timing"));
+  run.preload_random("vt_source");
+  LaneLog &log = lane_log();
+  log.cycle = &sim.env.cycle;
+  log.requests.clear();
+  log.armed = true;
+  run.boot(1);
+  run.finish_passed(600000);
+  log.armed = false;
+  run.compare("vt_result", "vt_result_end");
+
+  const unsigned lanes = kBuild.lanes;
+  // LMUL 8 at SEW 32 holds 16 words per lane
+  const unsigned words8 = 16 * lanes;
+  std::vector<std::string> failures;
+  std::string figures;
+  auto note = [&](const std::string &text) { figures += (figures.empty() ? "" : ", ") + text; };
+  auto expect = [&](bool good, const std::string &text) {
+    if (!good) failures.push_back(text);
+  };
+  auto stream = [&](const char *what, const Span &span, unsigned batches, unsigned requests) {
+    note(format("%s %u batches in %lld cycles", what, span.cycles,
+                static_cast<long long>(span.first < 0 ? 0 : span.last - span.first + 1)));
+    expect(span.first >= 0 && span.cycles == batches && span.last - span.first + 1 == batches,
+           format("%s: %u cycles with a request over %lld cycles, expected %u batches back to back", what,
+                  span.cycles, static_cast<long long>(span.last - span.first + 1), batches));
+    if (requests) {
+      expect(span.requests == requests && span.full_cycles == batches,
+             format("%s: %u lane requests, %u cycles with every lane, expected %u and %u", what, span.requests,
+                    span.full_cycles, requests, batches));
+    }
+  };
+  auto pair = [&](const char *what, unsigned a_window, unsigned b_window, int64_t expected) {
+    const Span a = span_of(a_window);
+    const Span b = span_of(b_window);
+    note(format("%s gap %lld", what, static_cast<long long>(gap(a, b))));
+    expect(a.first >= 0 && b.first >= 0 && gap(a, b) == expected,
+           format("%s: gap %lld, expected %lld", what, static_cast<long long>(gap(a, b)),
+                  static_cast<long long>(expected)));
+    expect(a.requests == words8 && b.requests == words8,
+           format("%s: %u and %u lane requests, expected %u each", what, a.requests, b.requests, words8));
+  };
+
+  // Batch counts
+  stream("LMUL 8 vle32.v", span_of(0), 16, words8);
+  stream("LMUL 8 vse32.v", span_of(1), 16, words8);
+  stream("LMUL 8 vlse32.v stride 8", span_of(2), words8 / lanes, words8);
+  for (unsigned index = 0; index < 2; ++index) {
+    const unsigned bytes = index ? 4 * lanes : 4;
+    const unsigned batches = (2 + bytes + 4 * lanes - 1) / (4 * lanes);
+    stream(format("vle8.v of %u bytes at base mod 4 = 2", bytes).c_str(), span_of(3 + index), batches, 0);
+  }
+
+  // Gaps between two LMUL 8 loads
+  pair("two vle32.v", 5, 6, kBackToBackGap);
+  pair("masked vle32.v then vle32.v", 7, 8, kMaskedFirstGap);
+  pair("vle32.v then masked vle32.v", 9, 10, kMaskedSecondGap);
+
+  // A load of the words that the store before it wrote
+  const Span store = span_of(11, 1);
+  const Span load = span_of(11, 0);
+  const int64_t overlap = load.first - store.last_grant - 1;
+  note(format("overlapping vle32.v %lld cycles after the vse32.v's last grant", static_cast<long long>(overlap)));
+  expect(store.last_grant >= 0 && load.first >= 0 && overlap == kOverlapGap,
+         format("load behind an overlapping store: gap %lld after the last grant, expected %lld",
+                static_cast<long long>(overlap), static_cast<long long>(kOverlapGap)));
+
+  // Eight LMUL 1 loads of two batches each
+  constexpr unsigned kRun = 8;
+  std::vector<Span> run_spans;
+  std::string run_gaps;
+  for (unsigned index = 0; index < kRun; ++index) run_spans.push_back(span_of(12 + index));
+  for (unsigned index = 1; index < kRun; ++index) {
+    const int64_t between = gap(run_spans[index - 1], run_spans[index]);
+    run_gaps += format(" %lld", static_cast<long long>(between));
+    expect(run_spans[index - 1].first >= 0 && run_spans[index].first >= 0 && between == 0,
+           format("LMUL 1 load %u follows load %u with gap %lld, expected 0", index, index - 1,
+                  static_cast<long long>(between)));
+  }
+  std::string fifths;
+  for (unsigned index = 0; index + 5 < kRun; ++index) {
+    const int64_t distance = run_spans[index + 5].first - run_spans[index].last;
+    fifths += format(" %lld", static_cast<long long>(distance));
+    expect(distance >= kFifthAccessDistance,
+           format("LMUL 1 load %u requests %lld cycles after the last request of load %u, expected at least %lld",
+                  index + 5, static_cast<long long>(distance), index, static_cast<long long>(kFifthAccessDistance)));
+  }
+  for (unsigned index = 0; index < kRun; ++index) {
+    expect(run_spans[index].cycles == 2, format("LMUL 1 load %u took %u batches, expected 2", index,
+                                                run_spans[index].cycles));
+  }
+  note(format("LMUL 1 run gaps%s, fifth access after%s", run_gaps.c_str(), fifths.c_str()));
+
+  // The figures hold only where every bank grants at once
+  unsigned waits = 0;
+  for (unsigned window = 0; window < 20; ++window) waits += span_of(window).waits;
+  expect(waits == 0, format("%u lane requests waited for their bank", waits));
+
+  if (!failures.empty()) {
+    std::string message = failures.front();
+    for (size_t index = 1; index < failures.size(); ++index) message += "; " + failures[index];
+    throw TestFailure(format("%s (measured: %s)", message.c_str(), figures.c_str()));
+  }
+  return format("cycles=%llu %s compare=%s", static_cast<unsigned long long>(sim.env.cycle), figures.c_str(),
+                run.mode().c_str());
+}
+
 const RegisterTests registered({
     {"fence_vector_store", false, test_fence_vector_store},
+    {"vlsu_timing", false, test_vlsu_timing},
 });
 
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" void fm_dv_lane_request(unsigned hart, unsigned lane, unsigned address, unsigned char write,
+                                   unsigned char granted) {
+  fmh::LaneLog &log = fmh::lane_log();
+  if (!log.armed || hart != 0) return;
+  log.requests.push_back({log.cycle ? *log.cycle : 0, lane, address, write != 0, granted != 0});
+}
