@@ -731,6 +731,38 @@ prints one result line, for example
        failed check, so the harness can name every failed check with its
        expected and seen values.
      -
+   * - ``irq_set_clear``
+     - both
+     - Hart 0 sets ``HOST_IRQ`` bit 0 after every doorbell, with
+       ``IRQ_MASK`` set. After two rounds that bring the loop into the
+       caches, two rounds without a clear fix the cycle in which ``o_irq``
+       rises. Then the host writes 1 to ``IRQ_STATUS`` once per round,
+       starting 0 to that many cycles plus 4 after the doorbell write. A
+       clear that lands after the set gives an ``o_irq`` pulse as long as
+       the gap, which fixes the clear's latency and so the offset of every
+       other clear from the set. A clear in the cycle of the set or before
+       it must leave ``IRQ_STATUS`` at 1 and ``o_irq`` high, a later one
+       must give a pulse of exactly its offset, and the sweep must hold
+       offsets below, at and above zero. A design whose clear won would
+       show no rise and a zero status at offset 0. On seeds 1 to 3 of the
+       small build ``o_irq`` rose 9 cycles after the doorbell write began
+       and fell 3 cycles after a clear began, so the clears fell 4 cycles
+       before to 9 cycles after the set.
+     -
+   * - ``gating_test_enable``
+     - both
+     - The program of ``gating_barrier`` with every core of cluster 0 asleep
+       at its barrier, the DMA idle and cluster 1 not booted. The harness
+       notes which gates stay shut over 64 cycles, raises ``i_test_en``
+       and, after two cycles, requires a rising edge in each of the next
+       64 cycles from every gate of the block, the routers' included. After
+       ``i_test_en`` falls, the gates that were shut must stay shut over 64
+       cycles, and the barrier release and the program's end must follow as
+       in ``gating_barrier``. The mesh must stay idle while ``i_test_en``
+       is high, because the router's buffer entries then load the link
+       flit. The small build has 288 gates, 172 of them in the routers, and
+       all 288 were shut before and after on seeds 1 to 3.
+     -
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
@@ -1849,12 +1881,60 @@ so a count is neither lost nor doubled across the gated stretch.
        by exactly 52, as in the model. ``mcycle`` must have advanced by at
        least 52, an L0 miss must be counted, and a step with every counter
        inhibited must leave ``minstret`` alone.
+   * - ``counters_wrap``
+     - Wraps and each inhibit bit alone, with the ``counters_wrap``
+       program described below.
 
-All of them run on both builds in ``make test-top``.
+``make test`` runs ``debug_busy`` on both builds and the others on the
+small build, and ``make test-top-release`` runs every one of them on both.
+
+The program ``dv/tests/cases/top/counters_wrap.S`` reaches the wraps by
+writing each counter just below its wrap point while the counters are
+inhibited, and then letting it count. Core 1 of cluster 0 stores into one
+shared-memory word all the while, so that the stores of core 0 into the
+same bank wait for the data port. The work between two readings is eight
+``vadd.vv`` at LMUL 8 in one cache line, 16 stores into the busy bank and
+two wait loads on the core's own software event. The harness checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Expected
+   * - ``mcycle`` written to ``0xFFFFFF00``, ``mcycleh`` to ``0xA5A``,
+       then a 200-iteration loop
+     - ``mcycleh`` ``0xA5B``, and ``mcycle`` from 144 (400 instructions
+       less 256) to ``0x10000``
+   * - ``minstret`` written to ``0xFFFFFFF0`` and ``minstreth`` to
+       ``0xC3C3`` while inhibited, then the inhibit cleared and 40
+       instructions
+     - ``minstret`` ``0x18`` and ``minstreth`` ``0xC3C4`` exactly, because
+       the write that clears the inhibit bit is not counted
+   * - ``mhpmcounter3`` to ``mhpmcounter5`` and ``mhpmcounter8`` written
+       to ``0xFFFFFFFF``, ``mhpmcounter6`` to -4 and ``mhpmcounter7`` to
+       -16, then the work on code that no core has fetched
+     - Misses 0 to 255, data-port waits below ``0x10000``, vector
+       instructions 4, vector stall cycles 24 to ``0x10000`` and sleep
+       requests 1, every upper half zero
+   * - ``minstret`` read around a write that sets bit 2 and one that
+       clears it
+     - Steps of 2, 0, 0 and 1 between five readings, because each write
+       counts under the old setting
+   * - Each of bits 0 and 2 to 8 set alone over the work, on new code
+     - Its own counter 0. Every other counter advances: ``minstret`` by the
+       label distance over four, vector instructions by 8, vector stall
+       cycles by at least 40, sleep requests by 2, and the misses,
+       data-port waits and ``mcycle`` by at least 1.
+
+On seeds 1 to 3 of the small build ``mcycle`` read ``0xA5B_0000022A`` after
+its wrap. ``counters_wrap``, ``irq_set_clear`` and ``gating_test_enable``
+have not yet been run on the large build, where only ``make
+test-top-release`` runs them.
 
 The counters also have a unit test of their own, ``make test-counters``
-(``dv/tb/csr/tb_core_counters.sv``), because the top-level programs cannot
-reach a wrap or every inhibit and enable bit in reasonable time. It drives
+(``dv/tb/csr/tb_core_counters.sv``), which reaches what a program does not
+control, such as random event inputs in every cycle and resets. It drives
 ``fm_core_csr`` alone against a model of the counters: ``mcycle`` and
 ``minstret`` (64 bits), the six event counters (32 bits, upper halves zero)
 with random event inputs, ``mcountinhibit`` and ``mcounteren`` with their
@@ -1939,10 +2019,13 @@ in the Tests section or the paragraph after the table says otherwise.
      -
    * - Performance counters
      - ``counters_software``, ``counters_vector_stall``,
-       ``counters_gated``, ``counters_abstract``
+       ``counters_gated``, ``counters_abstract``, ``counters_wrap``
      - Event counts against bounds, ``mcountinhibit``, ``mcounteren``,
-       no count while gated, ``minstret`` over 52 steps
-     - Wraps and every inhibit bit: unit only (``make test-counters``)
+       no count while gated, ``minstret`` over 52 steps, the carry into
+       ``mcycleh`` and ``minstreth``, every event counter wrapping with its
+       upper half zero, and each inhibit bit alone stopping exactly its
+       own counter from the next instruction
+     -
    * - Local load and store timing
      - ``load_use``
      - 5 and 6 cycles per chained load, one independent load per cycle
@@ -2055,10 +2138,12 @@ in the Tests section or the paragraph after the table says otherwise.
      - Software events, wait loads and every host doorbell
      -
    * - Host interrupts
-     - ``softmax_random``, ``mesh_traffic``, ``apb_registers``
+     - ``softmax_random``, ``mesh_traffic``, ``apb_registers``,
+       ``irq_set_clear``
      - ``HOST_IRQ`` raising ``o_irq`` through ``IRQ_MASK``, the clear by
-       ``IRQ_STATUS`` and the fall
-     - A set and a clear in one cycle: none
+       ``IRQ_STATUS`` and the fall, and a set winning over a clear in the
+       same cycle, with the clear swept from before the set to after it
+     -
    * - Q-channel
      - ``qchannel_stop``, ``qchannel_deny_event``, ``qchannel_deny_error``,
        ``qchannel_power_request``, ``qchannel_vector``,
@@ -2069,10 +2154,13 @@ in the Tests section or the paragraph after the table says otherwise.
        limit, and a reboot from ``BOOT_ADDR`` after the exit
      -
    * - Clock gating and activity counters
-     - ``gating_barrier``, ``power_barrier_activity``, ``counters_gated``
+     - ``gating_barrier``, ``power_barrier_activity``, ``counters_gated``,
+       ``gating_test_enable``
      - Gated flop bits at a barrier (95% on the large build), no enabled
-       cycle counted while asleep
-     - ``i_test_en``: unit only (``make test-power``, ``make test-tcdm``)
+       cycle counted while asleep, and ``i_test_en`` opening every gate of
+       the block with the mesh idle and the gates shutting again once it
+       falls
+     -
    * - Block reset
      - ``block_reset``, ``reset_block_traffic``, ``reset_skew``
      - A reset with AXI traffic in flight, the reset value of every output
@@ -2101,7 +2189,10 @@ in the Tests section or the paragraph after the table says otherwise.
      - ``debug_registers``, ``debug_busy``, ``counters_abstract``
      - Every GPR and the listed CSRs, every ``cmderr`` the ports can reach,
        completion within 2 cycles
-     - ``cmderr`` 1: unit only (``make test-debug``)
+     - None. ``cmderr`` 1 cannot be reached from the ports, because every
+       command ends before the next DMI request (Interface specification,
+       Abstract commands). ``make test-debug`` covers it on the debug
+       module alone.
    * - System bus access
      - ``debug_sba``, ``debug_busy``, ``reset_skew``
      - Reads, writes and bursts in every memory, every ``sberror`` and

@@ -19,14 +19,14 @@ TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
 	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma qchannel_clusters barrier_dma_align \
-	qchannel_drain_limit
+	qchannel_drain_limit irq_set_clear
 TOP_TESTS_MESH := mesh_traffic mesh_fetch mesh_read_stall dma_queue mesh_vector mesh_bank reset_refill \
 	reset_ndmreset_traffic reset_block_traffic reset_qchannel_traffic mesh_order mesh_dma mesh_drain reset_epoch \
 	reset_epoch_load mesh_drain_loads reset_ndmreset_dma dma_random
 TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug_sba debug_barrier_halt debug_vector_halt \
 	debug_ndmreset debug_stopped_cluster debug_qchannel_halted reset_idle_cluster counters_software counters_vector_stall counters_gated \
-	counters_abstract
-TOP_TESTS_GATING := gating_barrier barrier_release
+	counters_abstract counters_wrap
+TOP_TESTS_GATING := gating_barrier barrier_release gating_test_enable
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
 TOP_TESTS_VLSU := fence_vector_store
 TOP_TESTS_START := boot_address serial_store
@@ -48,8 +48,9 @@ TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_sm
 # Tests of logic that each cluster, core or hart has once and that the small
 # build exercises exactly as the large one does: power and Q-channel control
 # of one cluster, run control, abstract commands and counters of one hart,
-# the block reset and the serial store path. make test runs them on the small
-# build only, and make test-top-release adds their large-build runs. The
+# the block reset, the serial store path, one cluster's host interrupt and
+# the test enable, which opens each clock gate alike. make test runs them on
+# the small build only, and make test-top-release adds their large-build runs. The
 # random programs exercise one hart at a time, so make test runs them on the
 # small build, and make test-top-release on the large one too. Every other
 # test runs on both builds.
@@ -59,7 +60,7 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
 	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
 	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset \
-	qchannel_drain_limit $(TOP_TESTS_RULES)
+	qchannel_drain_limit irq_set_clear counters_wrap gating_test_enable $(TOP_TESTS_RULES)
 TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
 TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
 TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
@@ -78,7 +79,7 @@ TEST_TARGETS += $(TOP_TESTS)
 TOP_PROGRAMS := $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,softmax tiles ordering traffic qchannel))
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,power_barrier power_barrier_dma power_remote power_vector \
 	wfi_wake))
-TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target counters))
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,debug_target counters counters_wrap host_irq))
 TOP_PROGRAMS += $(SW_BUILD)/top/gemm.elf
 TOP_MESH_PROGRAMS := mesh_traffic mesh_fetch dma_queue mesh_vector mesh_bank mesh_stop mesh_order mesh_dma mesh_drain \
 	mesh_epoch

@@ -54,7 +54,7 @@ void Sim::step() {
   if (env.reset) ++env.reset_length;
 
   dut->i_rst_n = !env.reset;
-  dut->i_test_en = 0;
+  dut->i_test_en = test_en;
   for (Agent *agent : agents_) agent->drive(*dut);
   dut->i_clk = 0;
   dut->eval();

@@ -46,6 +46,8 @@ class Sim {
   IrqMonitor irq{env};
   Reference reference{env};
   uint64_t budget = 2000000;
+  // Drives i_test_en, which is tied low in function
+  bool test_en = false;
 
   // Called in every cycle with the ports as the agents see them
   std::function<void(const Vfm_dut &)> on_edge;

@@ -1228,6 +1228,85 @@ std::string test_counters_gated(Sim &sim, const Options &options) {
   return format("core 1 counted %u cycles while core 0 counted %u", sleep.cycles, delay);
 }
 
+// Core 0 writes each counter near its wrap and lets it count, then counts
+// the same work with each mcountinhibit bit set alone. Core 1 stores into
+// one bank all the while, so core 0's stores there wait for the data port.
+std::string test_counters_wrap(Sim &sim, const Options &options) {
+  constexpr uint32_t kMcycleStart = 0xFFFFFF00u;
+  constexpr uint32_t kMcycleHigh = 0x00000A5Au;
+  constexpr uint32_t kMinstretStart = 0xFFFFFFF0u;
+  constexpr uint32_t kMinstretHigh = 0x0000C3C3u;
+  constexpr uint32_t kDelayInstructions = 2 * 200;
+  constexpr uint32_t kStraight = 40;
+  constexpr uint32_t kWorkVector = 8;
+  constexpr uint32_t kWorkSleeps = 2;
+  constexpr uint32_t kWorkStalls = (kWorkVector - 4 - 1) * 2 * 8 - kWorkVector;
+  constexpr uint32_t kSmall = 0x10000;
+  const unsigned inhibit_bits[] = {0, 2, 3, 4, 5, 6, 7, 8};
+  const char *counter_names[] = {"minstret", "mcycle", "mhpmcounter3", "mhpmcounter4", "mhpmcounter5",
+                                 "mhpmcounter6", "mhpmcounter7", "mhpmcounter8"};
+
+  start(sim, 400000);
+  ProgramRun run(sim, program_path(options, "top/counters_wrap"), false);
+  run.boot(cluster_harts(0));
+  run.finish_passed(300000);
+  const Program &program = run.program;
+
+  // Wraps
+  const uint32_t wrap = program.symbol("wrap_result");
+  auto word = [&](uint32_t address) { return sim.dram.read32(address); };
+  expect_equal(word(wrap + 4), kMcycleHigh + 1, "mcycleh after mcycle passed its low half");
+  expect_range(word(wrap), kDelayInstructions - (0u - kMcycleStart), kSmall, "mcycle after its wrap");
+  expect_equal(word(wrap + 12), kMinstretHigh + 1, "minstreth after minstret passed its low half");
+  expect_equal(word(wrap + 8), kMinstretStart + kStraight, "minstret after its wrap");
+  const uint32_t event_expected[6][2] = {{0, 0xFF}, {0, 0xFF}, {0, kSmall}, {4, 4}, {kWorkStalls - 16, kSmall}, {1, 1}};
+  for (unsigned i = 0; i < 6; ++i) {
+    const std::string name = format("mhpmcounter%u", i + 3);
+    expect_range(word(wrap + 16 + 4 * i), event_expected[i][0], event_expected[i][1], name + " after its wrap");
+    expect_equal(word(wrap + 40 + 4 * i), 0, name + "h after the wrap");
+  }
+
+  // The write that sets the bit is counted, the one that clears it is not
+  const uint32_t order = program.symbol("order_result");
+  const uint32_t order_expected[] = {2, 0, 0, 1};
+  for (unsigned i = 0; i < 4; ++i) {
+    expect_equal(word(order + 4 * i), order_expected[i], format("minstret step %u around its inhibit writes", i));
+  }
+
+  // One bit alone stops exactly its own counter
+  const uint32_t result = program.symbol("inhibit_result");
+  for (unsigned block = 0; block < 8; ++block) {
+    const unsigned bit = inhibit_bits[block];
+    const unsigned stopped = bit == 0 ? 1 : bit == 2 ? 0 : bit - 1;
+    const Snapshot snapshot = read_snapshot(sim, result + 32 * block);
+    const uint32_t counts[8] = {snapshot.instret,   snapshot.cycles,    snapshot.events[0], snapshot.events[1],
+                                snapshot.events[2], snapshot.events[3], snapshot.events[4], snapshot.events[5]};
+    const std::string label = format(" with mcountinhibit 0x%03x", 1u << bit);
+    const std::string start_label = format("inhibit%u_start", block);
+    const uint32_t cycle_bound = stopped == 1 ? kSmall : counts[1];
+    const uint32_t instructions =
+        (program.symbol(format("inhibit%u_end", block)) - program.symbol(start_label)) / 4;
+    for (unsigned counter = 0; counter < 8; ++counter) {
+      const std::string what = counter_names[counter] + label;
+      if (counter == stopped) {
+        expect_equal(counts[counter], 0, what);
+      } else if (counter == 0) {
+        expect_equal(counts[counter], instructions, what);
+      } else if (counter == 5) {
+        expect_equal(counts[counter], kWorkVector, what);
+      } else if (counter == 6) {
+        expect_range(counts[counter], kWorkStalls, cycle_bound, what);
+      } else if (counter == 7) {
+        expect_equal(counts[counter], kWorkSleeps, what);
+      } else {
+        expect_range(counts[counter], 1, cycle_bound, what);
+      }
+    }
+  }
+  return format("mcycle=0x%x_%08x minstret=0x%x_%08x, %u inhibit bits, cycles=%llu", word(wrap + 4), word(wrap),
+                word(wrap + 12), word(wrap + 8), 8u, static_cast<unsigned long long>(sim.env.cycle));
+}
+
 // Counters through abstract access, stepped beside the reference model
 
 std::string test_counters_abstract(Sim &sim, const Options &options) {
@@ -1319,6 +1398,7 @@ const RegisterTests registered({
     {"counters_vector_stall", false, test_counters_vector_stall},
     {"counters_gated", false, test_counters_gated},
     {"counters_abstract", false, test_counters_abstract},
+    {"counters_wrap", false, test_counters_wrap},
 });
 
 }  // namespace

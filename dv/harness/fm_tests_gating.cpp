@@ -1,4 +1,4 @@
-// Top-level power measurements: gated flop bits at a barrier, release to first issue
+// Top-level power measurements: gated flop bits at a barrier, release to first issue, the test enable
 #include <algorithm>
 #include <fstream>
 #include <map>
@@ -18,6 +18,8 @@ constexpr uint64_t kReleaseTarget = 8;
 constexpr uint64_t kSleepLimit = 20000;
 constexpr uint64_t kQuietCycles = 64;
 constexpr uint64_t kWindowCycles = 2000;
+constexpr uint64_t kTestEnableSettle = 2;
+constexpr unsigned kOutside = ~0u;
 
 // What the monitors of fm_dv_power_bind.sv report, stamped with the harness cycle
 struct PowerRecord {
@@ -56,7 +58,8 @@ PowerRecord &power_record() {
 }
 
 // A monitor path reads like TOP.fm_top.g_cluster[1].u_cluster.u_tcdm.g_bank[3].u_bank.u_clock_gate.u_dv_gate.
-// Gates outside the clusters are not counted and get no handle.
+// Gates outside the clusters are kept under kOutside with their whole path,
+// and only the test enable check looks at them.
 bool cluster_domain(std::string path, unsigned &cluster, std::string &domain) {
   for (const auto &[from, to] : {std::pair<std::string, std::string>{"__BRA__", "["}, {"__KET__", "]"}}) {
     for (size_t at = path.find(from); at != std::string::npos; at = path.find(from, at)) path.replace(at, from.size(), to);
@@ -338,9 +341,87 @@ std::string test_barrier_release(Sim &sim, const Options &options) {
   return result;
 }
 
+std::vector<uint64_t> every_gate_ticks() {
+  std::vector<uint64_t> ticks;
+  for (const PowerRecord::Gate &gate : power_record().gates) ticks.push_back(gate.ticks);
+  return ticks;
+}
+
+std::string gate_name(size_t index) {
+  const PowerRecord::Gate &gate = power_record().gates[index];
+  if (gate.cluster == kOutside) return gate.domain;
+  return format("cluster %u %s", gate.cluster, gate.domain.c_str());
+}
+
+// With cluster 0 asleep at its barrier and the DMA idle, i_test_en must
+// open every gate of the block, and the gates that were shut before must
+// shut again once it falls. The router buffers load link flits while
+// i_test_en is high, so the mesh must stay idle over that stretch, which the
+// sleeping cluster and the unbooted ones ensure.
+std::string test_gating_test_enable(Sim &sim, const Options &options) {
+  BarrierRun state;
+  ProgramRun run = asleep_at_barrier(sim, options, state);
+  const size_t gate_count = power_record().gates.size();
+  size_t outside = 0;
+  for (const PowerRecord::Gate &gate : power_record().gates) outside += gate.cluster == kOutside;
+
+  // Gates shut in function
+  std::vector<uint64_t> before = every_gate_ticks();
+  sim.run(kQuietCycles);
+  std::vector<uint64_t> after = every_gate_ticks();
+  std::vector<size_t> shut;
+  for (size_t k = 0; k < gate_count; ++k) {
+    if (after[k] == before[k]) shut.push_back(k);
+  }
+  for (size_t k : state.core_gates) {
+    if (std::find(shut.begin(), shut.end(), state.gate_index[k]) == shut.end()) {
+      throw TestFailure(format("%s ran before i_test_en rose", gate_name(state.gate_index[k]).c_str()));
+    }
+  }
+
+  // Every gate open
+  sim.test_en = true;
+  sim.run(kTestEnableSettle);
+  before = every_gate_ticks();
+  sim.run(kQuietCycles);
+  after = every_gate_ticks();
+  size_t closed = 0;
+  size_t first_closed = 0;
+  for (size_t k = 0; k < gate_count; ++k) {
+    if (after[k] - before[k] != kQuietCycles && closed++ == 0) first_closed = k;
+  }
+  if (closed) {
+    throw TestFailure(format("%zu of %zu gates missed clock edges with i_test_en high, first %s with %llu of %llu", closed,
+                             gate_count, gate_name(first_closed).c_str(),
+                             static_cast<unsigned long long>(after[first_closed] - before[first_closed]),
+                             static_cast<unsigned long long>(kQuietCycles)));
+  }
+
+  // The same gates shut again
+  sim.test_en = false;
+  sim.run(kTestEnableSettle);
+  before = every_gate_ticks();
+  sim.run(kQuietCycles);
+  after = every_gate_ticks();
+  for (size_t k : shut) {
+    if (after[k] != before[k]) {
+      throw TestFailure(format("%s ran %llu of %llu cycles after i_test_en fell, and was shut before it rose",
+                               gate_name(k).c_str(), static_cast<unsigned long long>(after[k] - before[k]),
+                               static_cast<unsigned long long>(kQuietCycles)));
+    }
+  }
+
+  std::string detail;
+  release_to_issue(sim, detail);
+  run.finish_passed(400000);
+  return format("%zu gates open with i_test_en high (%zu outside the clusters), %zu shut before and after, cycles=%llu",
+                gate_count, outside, shut.size(), static_cast<unsigned long long>(sim.env.cycle));
+}
+
 const RegisterTests registered({
     {"gating_barrier", false, test_gating_barrier},
     {"barrier_release", false, test_barrier_release},
+    {"gating_test_enable", false, test_gating_test_enable},
 });
 
 }  // namespace
@@ -352,7 +433,10 @@ extern "C" {
 int fm_dv_gate_register(const char *path) {
   unsigned cluster = 0;
   std::string domain;
-  if (!fmh::cluster_domain(path, cluster, domain)) return -1;
+  if (!fmh::cluster_domain(path, cluster, domain)) {
+    cluster = fmh::kOutside;
+    domain = path;
+  }
   fmh::power_record().gates.push_back({cluster, domain, 0});
   return static_cast<int>(fmh::power_record().gates.size() - 1);
 }

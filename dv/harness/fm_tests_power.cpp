@@ -1063,6 +1063,155 @@ std::string test_barrier_dma_align(Sim &sim, const Options &options) {
                 runs, delay, latency, outcome.c_str());
 }
 
+// Host interrupt set and clear
+
+struct IrqRound {
+  // Cycles after the doorbell write began, -1 where nothing happened
+  int64_t clear_start = -1;
+  int64_t rise = -1;
+  int64_t fall = -1;
+  bool high_at_end = false;
+  uint32_t status = 0;
+};
+
+// One doorbell, which makes hart 0 set HOST_IRQ bit 0, and the host's clear
+// of IRQ_STATUS started delay cycles after the doorbell write (none if negative)
+IrqRound irq_round(Sim &sim, int64_t delay) {
+  constexpr uint64_t kRoundCycles = 64;
+  constexpr uint64_t kRoundGap = 64;
+  IrqRound round;
+  const uint64_t origin = sim.env.cycle;
+  auto sample = [&] {
+    sim.step();
+    const int64_t at = static_cast<int64_t>(sim.env.cycle - origin);
+    const bool high = sim.irq.level(0);
+    if (high && round.rise < 0) round.rise = at;
+    if (!high && round.rise >= 0 && round.fall < 0) round.fall = at;
+  };
+  auto write = [&](uint32_t address, uint32_t data) {
+    sim.apb.start(true, address, data);
+    while (sim.apb.busy()) sample();
+    if (sim.apb.result().error) throw TestFailure(format("APB write of 0x%03x answered with PSLVERR", address));
+  };
+
+  write(apb_doorbell(0), 1);
+  if (delay >= 0) {
+    for (int64_t k = 0; k < delay; ++k) sample();
+    round.clear_start = static_cast<int64_t>(sim.env.cycle - origin);
+    write(apb_irq_status(0), 1);
+  }
+  while (sim.env.cycle - origin < kRoundCycles) sample();
+  round.high_at_end = sim.irq.level(0);
+  round.status = sim.apb_read(apb_irq_status(0));
+
+  if (round.status) sim.apb_write(apb_irq_status(0), round.status);
+  sim.wait([&] { return !sim.irq.level(0); }, 16, "o_irq of cluster 0 to fall after IRQ_STATUS was cleared");
+  sim.run(kRoundGap);
+  return round;
+}
+
+// Hart 0 sets IRQ_STATUS bit 0 a fixed time after each doorbell, and the
+// host's clear is swept across that cycle one cycle at a time. A clear that
+// lands after the set shows as an o_irq pulse as many cycles wide as the
+// gap, which gives the clear's own latency. From it we place every other
+// clear, and one that lands with the set or before it must leave the bit set.
+std::string test_irq_set_clear(Sim &sim, const Options &options) {
+  constexpr int64_t kPastSet = 4;
+  constexpr uint64_t kWarmGap = 1000;
+  constexpr uint64_t kWarmLimit = 5000;
+  start(sim, 200000);
+  ProgramRun run(sim, program_path(options, "top/host_irq"), false);
+  sim.irq.allowed = 1;
+  run.boot(1, 1);
+  const uint32_t ready = run.program.symbol("irq_ready");
+  sim.wait([&] { return sim.dram.read32(ready) == 1; }, 100000, "hart 0 to reach its doorbell loop");
+
+  // Two rounds from DRAM bring the loop into the instruction caches
+  unsigned rounds = 0;
+  for (unsigned k = 0; k < 2; ++k) {
+    sim.run(kWarmGap);
+    sim.apb_write(apb_doorbell(0), 1);
+    sim.wait([&] { return sim.irq.level(0); }, kWarmLimit, "o_irq of cluster 0 after a doorbell");
+    sim.apb_write(apb_irq_status(0), 1);
+    sim.wait([&] { return !sim.irq.level(0); }, 16, "o_irq of cluster 0 to fall after IRQ_STATUS was cleared");
+    ++rounds;
+  }
+  sim.run(kWarmGap);
+
+  // The set alone, twice, to see that its cycle is fixed
+  int64_t set_seen = -1;
+  for (unsigned k = 0; k < 2; ++k) {
+    const IrqRound round = irq_round(sim, -1);
+    ++rounds;
+    if (round.status != 1 || round.rise < 0 || !round.high_at_end) {
+      throw TestFailure(format("HOST_IRQ without a clear left IRQ_STATUS 0x%x and o_irq %s", round.status,
+                               round.rise < 0 ? "low" : round.high_at_end ? "high" : "pulsed"));
+    }
+    if (set_seen >= 0 && round.rise != set_seen) {
+      throw TestFailure(format("o_irq rose %lld cycles after the doorbell, %lld in the round before",
+                               static_cast<long long>(round.rise), static_cast<long long>(set_seen)));
+    }
+    set_seen = round.rise;
+  }
+
+  // The sweep
+  std::vector<IrqRound> sweep;
+  for (int64_t delay = 0; delay <= set_seen + kPastSet; ++delay) {
+    sweep.push_back(irq_round(sim, delay));
+    ++rounds;
+  }
+  int64_t latency = -1;
+  for (const IrqRound &round : sweep) {
+    if (round.status != 0 || round.fall < 0) continue;
+    const int64_t seen = round.fall - round.clear_start;
+    if (latency >= 0 && seen != latency) {
+      throw TestFailure(format("o_irq fell %lld cycles after a clear began, %lld after another",
+                               static_cast<long long>(seen), static_cast<long long>(latency)));
+    }
+    latency = seen;
+  }
+  if (latency < 0) throw TestFailure("no clear in the sweep landed after the set");
+
+  // Offsets of each clear from the set, in cycles
+  bool before = false, same = false, after = false;
+  std::string outcome;
+  for (const IrqRound &round : sweep) {
+    const int64_t offset = round.clear_start + latency - set_seen;
+    const std::string where = format("a clear %lld cycles after the set", static_cast<long long>(offset));
+    if (offset <= 0) {
+      if (round.status != 1 || round.rise < 0 || !round.high_at_end) {
+        throw TestFailure(format("%s left IRQ_STATUS 0x%x and o_irq %s, the set must win", where.c_str(), round.status,
+                                 round.rise < 0 ? "low" : round.high_at_end ? "high" : "pulsed"));
+      }
+    } else if (round.status != 0 || round.fall - round.rise != offset) {
+      throw TestFailure(format("%s left IRQ_STATUS 0x%x after an o_irq pulse of %lld cycles", where.c_str(),
+                               round.status, static_cast<long long>(round.rise < 0 ? 0 : round.fall - round.rise)));
+    }
+    if (round.rise != set_seen) {
+      throw TestFailure(format("%s: o_irq rose %lld cycles after the doorbell, %lld without a clear", where.c_str(),
+                               static_cast<long long>(round.rise), static_cast<long long>(set_seen)));
+    }
+    before = before || offset < 0;
+    same = same || offset == 0;
+    after = after || offset > 0;
+    outcome += format("%s%lld:%s", outcome.empty() ? "" : " ", static_cast<long long>(offset),
+                      round.status ? "set" : "clear");
+  }
+  if (!before || !same || !after) {
+    throw TestFailure(format("the sweep did not place a clear before, with and after the set (%s)", outcome.c_str()));
+  }
+
+  // Doorbell bit 1 ends the program
+  sim.apb_write(apb_doorbell(0), 2);
+  run.finish_passed(20000);
+  const uint32_t answered = sim.dram.read32(run.program.symbol("irq_rounds"));
+  if (answered != rounds) throw TestFailure(format("hart 0 answered %u doorbells, the host rang %u", answered, rounds));
+  return format("o_irq %lld cycles after the doorbell write, clear seen %lld cycles after its write, offsets %s, "
+                "cycles=%llu",
+                static_cast<long long>(set_seen), static_cast<long long>(latency), outcome.c_str(),
+                static_cast<unsigned long long>(sim.env.cycle));
+}
+
 const RegisterTests registered({
     {"qchannel_stop", false, test_qchannel_stop},
     {"qchannel_deny_event", false, test_qchannel_deny_event},
@@ -1083,6 +1232,7 @@ const RegisterTests registered({
     {"qchannel_barrier_dma", false, test_qchannel_barrier_dma},
     {"qchannel_clusters", false, test_qchannel_clusters},
     {"barrier_dma_align", false, test_barrier_dma_align},
+    {"irq_set_clear", false, test_irq_set_clear},
 });
 
 }  // namespace
