@@ -84,13 +84,14 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 46 large-build runs of
+To keep `make ci` within an hour on two cores, 49 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
 Q-channel control of one cluster, run control, abstract commands and
 counters of one hart, the block reset, the serial store path,
-`qchannel_barrier_dma`, the drain limit and the register, address-map,
+`qchannel_barrier_dma`, the drain limit, the host interrupt's set and clear,
+the test enable of the clock gates and the register, address-map,
 protection, cache, barrier and NLU rule tests), which `make ci` still runs on the small build,
 and the random programs, which exercise one hart at a time and run on the
 small build in `make ci`. The last run of `make test-top-release` passed all 155
@@ -99,7 +100,10 @@ tests it then had on seed 1 (80 on the large build and 75 on the small, the four
 them. The seven tests added since (`register_rules`, `access_map`,
 `pmp_user`, `icache_code`, `barrier_rules`, `nlu_corners` and
 `qchannel_drain_limit`) pass on the small build on seeds 1 to 3 and on the
-large build on seed 1, run one by one with the large harness that `make ci` built. The four mutants that only
+large build on seed 1, run one by one with the large harness that `make ci` built.
+`irq_set_clear`, `counters_wrap` and `gating_test_enable`, added after
+them, pass on the small build on seeds 1 to 3 and have not yet run on the
+large build. The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
 left to `make mutants-release`, whose last run killed all four.
 
