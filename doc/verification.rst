@@ -508,9 +508,12 @@ prints one result line, for example
    * - ``vlsu_timing``
      - both
      - Core 0 of cluster 0 alone fills its shared memory from DRAM with the
-       DMA and runs each case twice, and a monitor on the vector unit's lane
-       ports times the second pass. Every access has a window of its own
-       in which the lanes of a batch fall on different banks. The LMUL 8
+       DMA and runs each case twice, and a monitor on the vector unit's
+       instruction input and lane ports times the second pass. Every access
+       has a window of its own in which the lanes of a batch fall on
+       different banks. Each of the seven unmasked accesses that follow a
+       FENCE finds the load-store unit empty and must make its first
+       request 8 cycles after the vector unit accepts it. The LMUL 8
        ``vle32.v``, ``vse32.v`` and ``vlse32.v`` (stride 8) must take 16
        batches on consecutive cycles with every lane requesting, and
        ``vle8.v`` at base mod 4 = 2 one batch for 4 bytes and two for
@@ -2019,11 +2022,12 @@ in the Tests section or the paragraph after the table says otherwise.
      -
    * - Vector memory timing
      - ``vlsu_timing``
-     - Batch counts of unit-stride, strided and unaligned byte accesses,
-       and every gap and bound of the table, at the lane ports of one core
-       with every bank granting
-     - First request 8 cycles after acceptance: unit only (``make
-       test-vector``)
+     - First request 8 cycles after acceptance into an empty load-store
+       unit (loads and a store), batch counts of unit-stride, strided and
+       unaligned byte accesses, and every gap and bound of the table, at the
+       instruction input and lane ports of one core with every bank
+       granting
+     -
    * - ``vdot4``, ``vdot4u``, ``vrequant``
      - ``gemm``, ``vector_ops``
      - A 64x64x64 INT8 GEMM equal to the harness's product, and every form
@@ -2200,9 +2204,11 @@ in its store stream, as the trace does. ``nlu_corners`` first failed on
 ``vrecmul.vx`` with v = 2 and sum = 1 (design review R-41).
 
 ``vlsu_timing`` and ``axi_outstanding`` pass on seeds 1 to 3 of the small
-build. Every timing figure came out as the table gives it, with a distance
-of exactly 9 to each fifth access of the LMUL 1 run, and the DRAM model saw
-16 reads and 16 writes together for 845 to 907 cycles of the run. Neither
+build. Every timing figure came out as the table gives it, with the first
+request 8 cycles after acceptance for each of the seven accesses into an
+empty load-store unit and a distance of exactly 9 to each fifth access of
+the LMUL 1 run. The DRAM model saw 16 reads and 16 writes together for 845
+to 907 cycles of the run. Neither
 has run on the large build yet, where only ``make test-top-release`` runs
 them.
 

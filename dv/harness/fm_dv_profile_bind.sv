@@ -46,10 +46,13 @@ bind fm_vector fm_dv_vector_monitor #(
 bind fm_vector fm_dv_lane_monitor #(
     .LANES(LANES)
 ) u_dv_lane_requests (
-    .i_clk    (i_clk),
-    .i_rst_n  (i_rst_n),
-    .i_hart_id(i_hart_id),
-    .i_valid  (o_tcdm_req_valid),
-    .i_request(o_tcdm_req),
-    .i_ready  (i_tcdm_req_ready)
+    .i_clk        (i_clk),
+    .i_rst_n      (i_rst_n),
+    .i_hart_id    (i_hart_id),
+    .i_accept     (i_vq_valid && o_vq_ready),
+    .i_accept_insn(i_vq.insn),
+    .i_accept_rs1 (i_vq.rs1),
+    .i_valid      (o_tcdm_req_valid),
+    .i_request    (o_tcdm_req),
+    .i_ready      (i_tcdm_req_ready)
 );

@@ -15,6 +15,12 @@ std::string test_fence_vector_store(Sim &sim, const Options &options) {
 }
 
 // What fm_dv_lane_monitor reports for hart 0, stamped with the harness cycle
+struct Acceptance {
+  uint64_t cycle;
+  uint32_t insn;
+  uint32_t rs1;
+};
+
 struct LaneRequest {
   uint64_t cycle;
   unsigned lane;
@@ -26,6 +32,7 @@ struct LaneRequest {
 struct LaneLog {
   const uint64_t *cycle = nullptr;
   bool armed = false;
+  std::vector<Acceptance> accepts;
   std::vector<LaneRequest> requests;
 };
 
@@ -39,6 +46,7 @@ constexpr uint32_t kTimingWindow = 0x200;
 constexpr uint32_t kTimingPass = kTcdmBase + 0x4000;
 
 // Interface specification, Vector memory timing
+constexpr int64_t kFirstRequestLatency = 8;
 constexpr int64_t kBackToBackGap = 0;
 constexpr int64_t kMaskedFirstGap = 2;
 constexpr int64_t kMaskedSecondGap = 6;
@@ -96,6 +104,7 @@ std::string test_vlsu_timing(Sim &sim, const Options &options) {
   run.preload_random("vt_source");
   LaneLog &log = lane_log();
   log.cycle = &sim.env.cycle;
+  log.accepts.clear();
   log.requests.clear();
   log.armed = true;
   run.boot(1);
@@ -134,6 +143,42 @@ std::string test_vlsu_timing(Sim &sim, const Options &options) {
     expect(a.requests == words8 && b.requests == words8,
            format("%s: %u and %u lane requests, expected %u each", what, a.requests, b.requests, words8));
   };
+
+  // Accesses that follow the FENCE of a save, so the load-store unit is
+  // empty when the vector unit accepts them
+  struct FirstCase {
+    const char *what;
+    unsigned window;
+    uint32_t offset;
+    int write;
+  };
+  const FirstCase first_cases[] = {
+      {"LMUL 8 vle32.v", 0, 0, 0},
+      {"vle8.v of 4 bytes", 3, 2, 0},
+      {"vle8.v of 4 x LANES bytes", 4, 2, 0},
+      {"first of two vle32.v", 5, 0, 0},
+      {"vle32.v before a masked one", 9, 0, 0},
+      {"vse32.v", 11, 0, 1},
+      {"LMUL 1 vle32.v", 12, 0, 0},
+  };
+  std::string latencies;
+  for (const FirstCase &access : first_cases) {
+    const uint32_t base = kTimingPass + access.window * kTimingWindow + access.offset;
+    const uint32_t opcode = access.write ? 0x27 : 0x07;
+    const Span span = span_of(access.window, access.write);
+    int64_t accepted = -1;
+    for (const Acceptance &accept : log.accepts) {
+      if (accept.rs1 != base || (accept.insn & 0x7F) != opcode) continue;
+      if (span.first >= 0 && static_cast<int64_t>(accept.cycle) > span.first) break;
+      accepted = static_cast<int64_t>(accept.cycle);
+    }
+    const int64_t latency = (accepted >= 0 && span.first >= 0) ? span.first - accepted : -1;
+    latencies += format(" %lld", static_cast<long long>(latency));
+    expect(latency == kFirstRequestLatency,
+           format("%s into an empty load-store unit: first request %lld cycles after acceptance, expected %lld",
+                  access.what, static_cast<long long>(latency), static_cast<long long>(kFirstRequestLatency)));
+  }
+  note(format("first request after acceptance%s", latencies.c_str()));
 
   // Batch counts
   stream("LMUL 8 vle32.v", span_of(0), 16, words8);
@@ -207,6 +252,12 @@ const RegisterTests registered({
 }  // namespace
 
 }  // namespace fmh
+
+extern "C" void fm_dv_vector_accept(unsigned hart, unsigned insn, unsigned rs1) {
+  fmh::LaneLog &log = fmh::lane_log();
+  if (!log.armed || hart != 0) return;
+  log.accepts.push_back({log.cycle ? *log.cycle : 0, insn, rs1});
+}
 
 extern "C" void fm_dv_lane_request(unsigned hart, unsigned lane, unsigned address, unsigned char write,
                                    unsigned char granted) {
