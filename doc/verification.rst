@@ -2750,10 +2750,12 @@ A few units replace a default of the flow with a setting of their own in
 ``mk/syn.mk``. The router places at a density of 0.53 instead of 0.60 on the
 same die, pads every cell by one site on each side and builds its clock
 trees from BUFx8 buffers. The memory tile's clock tree groups the macro
-clock pins by facing pair, at most two within 40 um. The memory tile and the
-shared-memory bank repair hold to a margin of 20 ps instead of 5 ps, because
-the last repair runs on global-route parasitics and the bank's first layout
-ended at -0.5 ps on a path into a macro's write-data pin after detailed routing.
+clock pins by facing pair, at most two within 40 um. The memory tile, the
+instruction cache and the shared-memory bank repair hold to a margin of
+20 ps instead of 5 ps, because the last repair runs on global-route
+parasitics. The first layouts of the bank and of the instruction cache
+ended at -0.5 ps and -3.4 ps on paths into a macro's write-data pin after
+detailed routing.
 The reasons for the others are given with the results below.
 
 After the flow's last step, ``syn/signoff.tcl`` reads the routed block with
@@ -2895,12 +2897,12 @@ after clock tree synthesis and after global routing.
      - 253.5 to 311.9 ps, 140.0 to 177.9 ps
      - passes, no DRC violation, no hold buffer (1 h 3 min on six threads, detailed routing 43 min and 19.7 GB, 21,895 violations after its first pass)
    * - ``fm_icache``
-     - 67,496 and 2 macros
-     - 12,484 um²
-     - +298.8 ps, +1311.6 ps
-     - +30.6 ps, -3.4 ps
-     - 322.5 to 372.9 ps, 195.1 to 230.3 ps
-     - misses on the first attempt: fast-corner hold of -3.4 ps, -0.5 ps and -0.5 ps from the install data register into a data macro's write-data pin, with the 5 ps hold margin and no hold buffer; no DRC violation (1 h 38 min on six threads, detailed routing 59 min and 23.5 GB, 22,094 violations after its first pass). The second attempt, with the 20 ps margin of the shared-memory bank, has not run
+     - 67,516 and 2 macros
+     - 12,485 um²
+     - +305.6 ps, +1310.5 ps
+     - +47.6 ps, +6.6 ps
+     - 323.4 to 374.2 ps, 195.7 to 231.5 ps
+     - passes on the second attempt, with the 20 ps hold margin, no DRC violation, 20 hold buffers (2 h 7 min on six threads, detailed routing 1 h 13 min and 23.4 GB, 17,921 violations after its first pass). The first attempt, with the 5 ps margin, missed fast-corner hold by -3.4 ps, -0.5 ps and -0.5 ps from the install data register into a data macro's write-data pin, with no hold buffer and no DRC violation (67,496 cells, setup +298.8 ps and +1311.6 ps, hold +30.6 ps and -3.4 ps)
 
 Global routing of the router had no overflow (M2 38.9%, M3 36.9%, M4 26.8%,
 M5 17.6%, M6 4.3% and M7 1.1% of the derated tracks), yet the first pass of
@@ -3155,8 +3157,8 @@ its netlist in which one flop holds its unknown start value.
 
 All thirteen benches pass on the synthesized netlists of the units at their
 default parameters (the large build), and on the routed netlists of all
-thirteen, the instruction cache's included, although its layout misses
-hold.
+thirteen. The instruction cache's routed netlist is that of its second
+layout, and it passed again on the release tree.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -3184,7 +3186,7 @@ hold.
    * - ``fm_icache``
      - 70,512 and 2 macros
      - pass, 10 s
-     - pass, 15 s
+     - pass, 10 s
    * - ``fm_ebp``
      - 4,737
      - pass, 1 s
@@ -3288,19 +3290,21 @@ see.
      - Wall time
      - Peak memory
    * - Synthesis, ``make gls-netlist GLS_PARAMS="SMALL 1 CLUSTERS 1 MESH_X 1
-       MESH_Y 1 BANKS 4" SYN_CORES=1`` (one Yosys thread)
-     - 773,489 cells and 34 macros (16 ``fakeram7_2048x39``, 8
+       MESH_Y 1 BANKS 4"`` on the release tree
+     - 773,596 cells and 34 macros (16 ``fakeram7_2048x39``, 8
        ``fakeram7_256x32``, 2 ``fakeram_256x128``, 8
-       ``fakeregfile_128x64``), 1.61e5 um², 92,191 flops
-     - 47 min (19.5 CPU-minutes, 74% in ABC, beside other jobs)
+       ``fakeregfile_128x64``), 1.61e5 um²
+     - 17 min 28 s (80% in ABC)
      - 1.5 GB
    * - Icarus compile and run, 16 reset and 256 idle cycles
-       (``make gls-reset`` with the parameters above)
+       (``make gls-reset`` with the parameters above), release tree
      - PASS, every control output known in each of the 256 cycles
-     - 1 min 32 s
-     - 7.2 GB (compile), 2.8 GB (run)
-   * - The same, on a copy of the netlist whose memory-tile reset register
-       takes a constant 1 (a deliberate test bug)
+     - about 2 min
+     - not measured (7.2 GB for the compile and 2.8 GB for the run on an
+       earlier tree of 773,489 cells)
+   * - The same on the earlier tree, on a copy of the netlist whose
+       memory-tile reset register takes a constant 1 (a deliberate test
+       bug)
      - FAIL, unknown AXI write and read address valids in all 256 cycles
        and an unknown ``o_qactive`` from cycle 5 on
      - about 1 min 30 s
@@ -3316,8 +3320,6 @@ cell.
 Writing the cells as single expressions instead of the platform's gates
 took more memory, not less, on one lane's netlist.
 
-The netlist of these runs was synthesized before a comment in
-``fm_top.sv`` changed, so ``make gls-reduced`` synthesizes it again first.
 The bench checks two vectors assembled from the control outputs, because
 Icarus 13 answers ``$isunknown`` with 1 for some concatenations of known
 bits (``{1'b1, 1'b0}`` among them). An earlier run that asked about a
