@@ -1585,7 +1585,8 @@ The figures below come from ``taskset -c 0,1 make ci JOBS=2`` on a clean
 clone with an empty ``HOME`` and compiler cache, on a machine whose other
 cores were busy with unrelated work. CPU times are user plus system. The
 last run is ``.ci/run`` under ``taskset -c 0,1``, which calls ``make ci``
-with ``JOBS=2``, on the present tree with its seven added top-level tests.
+with ``JOBS=2``, on the release tree, while a layout ran on four of the
+machine's other cores.
 
 .. list-table:: ``make ci`` on two cores, by stage
    :header-rows: 1
@@ -1603,50 +1604,50 @@ with ``JOBS=2``, on the present tree with its seven added top-level tests.
      - 2.7 min
      - 3 min 43 s
      - 3.0 min
-     - 3 min 31 s
+     - 3 min 25 s
      - 2.2 min
    * - lint
      - 13 min 45 s
      - 2.2 min
      - 3 min 43 s
      - 2.2 min
-     - 3 min 31 s
+     - 3 min 25 s
      - 1.9 min
    * - test
      - 54 min 41 s
      - 69.5 min
      - 46 min 27 s
      - 55.0 min
-     - 42 min 22 s
-     - 55.6 min
+     - 34 min 54 s
+     - 46.6 min
    * - coverage
      - 54 min 49 s
      - 0.1 min
      - 46 min 27 s
      - 0.1 min
-     - 42 min 22 s
+     - 34 min 54 s
      - 0.1 min
    * - formal
      - 32 min 56 s
      - 2.0 min
      - 4 min 00 s
      - 2.3 min
-     - 3 min 52 s
-     - 3.1 min
+     - 3 min 47 s
+     - 2.9 min
    * - mutants
      - 36 min 59 s
      - 28.0 min
      - 46 min 49 s
      - 27.8 min
-     - 42 min 48 s
-     - 19.9 min
+     - 35 min 19 s
+     - 14.3 min
    * - total
      - 54 min 49 s
      - 104.6 min
      - 46 min 49 s
      - 90.3 min
-     - 42 min 48 s
-     - 82.9 min
+     - 35 min 19 s
+     - 68.0 min
 
 The earlier run measured each recipe under a make ``SHELL`` wrapper, which
 also showed where the time of the test stage goes:

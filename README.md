@@ -67,15 +67,19 @@ design review in `doc/design_review.rst`. Software uses the register header
 
 This tree is release 1.0. It has every feature of the interface
 specification, and the top-level tests below drive each one through the
-ports. They compare every commit and store with the reference model, or
-check the specification's own figures, on both builds. No wrong result,
-lost or duplicated transfer, or hang that the ports can reach is known.
-The targets and their figures are in the measured results below, and the
-misses follow this table. The release was checked on this tree by
-`make ci`, `make test-top-release`, `make mutants-release`, `make model`,
-`make gls-reduced` and `make gls-units`, by `make synth` of the units,
-the cluster and the whole design, and by `make pnr`; the rows of the
-results say where a figure comes from an earlier tree with the same RTL.
+ports, comparing every commit and store with the reference model or
+checking the specification's own figures. No wrong result, lost or
+duplicated transfer, or hang that the ports can reach is known. The
+measured results below give each target with its figure and make target.
+Every target is met except the aim for the run time of `make ci`.
+
+On the release tree we ran `make ci`, `make test-top-release` (both
+builds, seed 1), `make mutants-release`, `make model`, `make gls-reduced`,
+the synthesis of the cluster, of the whole design and of the two units
+whose RTL changed since their last run (`fm_dma` and `fm_memtile`), and
+the layouts of the instruction cache and the DMA with `make gls-units` on
+both. The other synthesis and layout rows come from earlier trees on which
+the RTL of that unit was the same as in the release.
 
 | Feature | Top-level tests |
 |---|---|
@@ -126,7 +130,7 @@ results say where a figure comes from an earlier tree with the same RTL.
 
 Misses and checks that did not run:
 
-- `make ci` misses its aim of 30 minutes on two cores: @@CI@@ on the
+- `make ci` misses its aim of 30 minutes on two cores: 35 min 19 s on the
   release tree, within the limit of 60.
 - The all-X reset check in Icarus has not run on the whole small build,
   which does not fit the machine (Icarus took 13 GB before it had read the
@@ -231,15 +235,15 @@ those of the specification.
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
-| `make ci` | 30 minutes on two cores, 60 at most | 42 min 48 s from a clean clone with an empty home and compiler cache, 83 CPU-minutes, with a layout on the machine's other six cores (`.ci/run` under `taskset -c 0,1`; before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
-| `fm_dma` before placement | no negative slack | 45,867 cells and 4 macros, worst +695.4 ps slow corner, +1375.0 ps fast corner | `make synth SYN_TOP=fm_dma` |
+| `make ci` | 30 minutes on two cores, 60 at most | 35 min 19 s on the release tree from a clean clone with an empty home and compiler cache, 68 CPU-minutes, with a layout on four of the machine's other cores (`.ci/run` under `taskset -c 0,1`, 35 min 26 s with its package install; before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
+| `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
-| `fm_memtile` before placement | no negative slack | 42,133 cells and 68 macros, worst +1073.6 ps slow corner, +1396.9 ps fast corner | `make synth SYN_TOP=fm_memtile` |
+| `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner | `make synth SYN_TOP=fm_memtile` |
 | `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner | `make synth SYN_TOP=fm_core` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 405,226 cells, worst +251.4 ps slow corner, +1327.7 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
 | `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
 | `fm_cluster` before placement, hierarchy kept | no negative slack | 2,103,480 cells and 134 macros, worst +127.4 ps slow corner (a core's fetch address), +1134.7 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`) | `make synth SYN_TOP=fm_cluster` |
-| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +642.7 ps slow corner (in the memory tile's link receiver), paths through the cluster models +646.3 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`); measured on the RTL before the fixes of design review R-37 to R-40 (the core's CSR unit and decoder, the cluster's peripheral block), and not run again since | `make synth SYN_TOP=fm_top` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +590.8 ps slow corner (from the debug module's register number into a cluster model), in the memory tile +642.7 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`) | `make synth SYN_TOP=fm_top` |
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
@@ -388,10 +392,10 @@ which is empty.
 - The shared-memory proofs keep three ports and two banks.
 - Mutant `M18` is waived as equivalent with a written reason but without a
   proof.
-- `make ci` misses its aim of 30 minutes on two cores (42 min 48 s, 83 CPU-minutes), although
+- `make ci` misses its aim of 30 minutes on two cores (35 min 19 s, 68 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 46
+  as the run-time section of the verification document shows. 51
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
