@@ -2870,12 +2870,12 @@ after clock tree synthesis and after global routing.
      - 176.5 to 228.8 ps, 95.9 to 126.8 ps
      - passes with a 20 ps hold margin, 10 hold buffers (9 min, 3.8 GB); the first run, with the 5 ps margin, ended at -0.5 ps fast-corner hold from a write-data register into a macro's write-data pin
    * - ``fm_dma``
-     - 44,182 and 4 macros
-     - 7,399 um²
-     - +121.7 ps, +1111.9 ps
-     - +59.0 ps, +34.7 ps
-     - 240.2 to 299.8 ps, 151.4 to 183.7 ps
-     - passes, no DRC violation, no hold buffer (47 min on five threads, 15.4 GB)
+     - 44,007 and 4 macros
+     - 7,384 um²
+     - +298.9 ps, +1228.2 ps
+     - +59.4 ps, +12.4 ps
+     - 248.8 to 296.6 ps, 146.5 to 185.9 ps
+     - passes, no DRC violation, no hold buffer, on the release RTL (detailed routing about 36 min on four threads and 14.8 GB, 7,407 violations after its first pass). The layout before the status-read fix gave 44,182 cells, setup +121.7 ps and +1111.9 ps, hold +59.0 ps and +34.7 ps
    * - ``fm_core``
      - 43,780
      - 5,994 um²

@@ -252,7 +252,7 @@ those of the specification.
 | `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
-| `fm_dma` layout | same | 44,182 cells and 4 macros, 7,399 um2, setup +121.7 / +1111.9 ps, hold +59.0 / +34.7 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_dma` |
+| `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release) | `make pnr PNR_TOP=fm_dma` |
 | `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39) | `make pnr PNR_TOP=fm_core` |
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
 | `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vlane` |
@@ -311,7 +311,7 @@ the range over every clock pin of the unit:
 | `fm_nlu` | 109.1 to 128.1 ps | 59.5 to 72.3 ps |
 | `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
 | `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
-| `fm_dma` | 240.2 to 299.8 ps | 151.4 to 183.7 ps |
+| `fm_dma` | 248.8 to 296.6 ps | 146.5 to 185.9 ps |
 | `fm_core` | 229.9 to 264.2 ps | 140.0 to 163.2 ps |
 | `fm_router` | 317.6 to 433.7 ps | 167.1 to 224.1 ps |
 | `fm_vlsu` | 222.3 to 273.2 ps | 134.2 to 170.5 ps |
