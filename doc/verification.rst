@@ -3430,8 +3430,9 @@ all instead of 1.5 million. A whole build took 27 minutes while other jobs
 ran and 18 on a quieter machine, and never more than 4.8 GB, so it fits
 beside a layout of up to 17 GB.
 
-``tiles`` passes on this model with seed 1 in 53,063 cycles, as many as on
-the RTL. To show that the test sees the netlist, we built the model once
+``tiles`` passes on this model with seed 1 in 53,138 cycles on the release
+tree, as many as on the RTL (53,063 on the earlier tree of the figures
+above). To show that the test sees the netlist, we built the model once
 more from a copy in which one read-data bit of the shared-memory bank (bit
 5 of ``o_rsp_rdata`` in ``fm_tcdm_bank``) comes from an OR cell instead of
 an AND cell, and there ``tiles`` fails with exit code 512.

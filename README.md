@@ -75,7 +75,7 @@ Every target is met except the aim for the run time of `make ci`.
 
 On the release tree we ran `make ci`, `make test-top-release` (both
 builds, seed 1), `make mutants-release`, `make model`, `make gls-reduced`,
-the synthesis of the cluster, of the whole design and of the two units
+`make gls-top`, the synthesis of the cluster, of the whole design and of the two units
 whose RTL changed since their last run (`fm_dma` and `fm_memtile`), and
 the layouts of the instruction cache and the DMA with `make gls-units` on
 both. The other synthesis and layout rows come from earlier trees on which
@@ -137,7 +137,7 @@ Misses and checks that did not run:
   netlist). It passes on the reduced whole block of `make gls-reduced`.
 - The top-level test on the small build's netlist runs in Verilator, which
   has two states and cannot see an unknown, and only `tiles` on seed 1 has
-  run there.
+  run there. It passes on the release tree.
 
 Outside the release:
 
@@ -257,7 +257,7 @@ those of the specification.
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
 | `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vlane` |
 | `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin) | `make pnr PNR_TOP=fm_icache` |
-| Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,063 cycles, as on the RTL; the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB, 27 minutes beside other jobs), and fails on a copy of the netlist with one cell changed | `make gls-top` |
+| Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed | `make gls-top` |
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
@@ -354,7 +354,7 @@ which is empty.
   machine's memory.
 - The all-X reset check of the whole small build has not run, because Icarus
   took 13 GB before it finished reading its netlist (about 1.5 million
-  cells, 283,542 um2, `make gls-netlist`, 33 minutes and 1.5 GB). It passes
+  cells, 284,973 um2, `make gls-netlist`, 18 minutes and 1.5 GB). It passes
   on a reduced whole block (`make gls-reduced`, one cluster of two cores on
   a one-router mesh with four shared-memory banks, 773,596 cells, 7.2 GB),
   which does not have the links between routers, a second cluster or a
