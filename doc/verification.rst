@@ -1967,8 +1967,9 @@ two wait loads on the core's own software event. The harness checks:
 
 On seeds 1 to 3 of the small build ``mcycle`` read ``0xA5B_0000022A`` after
 its wrap. ``counters_wrap``, ``irq_set_clear`` and ``gating_test_enable``
-have not yet been run on the large build, where only ``make
-test-top-release`` runs them.
+run on the large build only in ``make test-top-release``, where they pass on
+seed 1 (936 clock gates open with ``i_test_en`` high, 344 of them in the
+routers).
 
 The counters also have a unit test of their own, ``make test-counters``
 (``dv/tb/csr/tb_core_counters.sv``), which reaches what a program does not
@@ -2300,9 +2301,9 @@ build. Every timing figure came out as the table gives it, with the first
 request 8 cycles after acceptance for each of the seven accesses into an
 empty load-store unit and a distance of exactly 9 to each fifth access of
 the LMUL 1 run. The DRAM model saw 16 reads and 16 writes together for 845
-to 907 cycles of the run. Neither
-has run on the large build yet, where only ``make test-top-release`` runs
-them.
+to 907 cycles of the run. On the large build, where only ``make
+test-top-release`` runs them, both pass on seed 1 with the same figures
+(16 reads and 16 writes together for 855 cycles).
 
 Formal proofs
 -------------
