@@ -241,5 +241,8 @@ test-top-release: $(TOP_RESULTS_large) $(TOP_RESULTS_RELEASE_large) $(TOP_RESULT
 # The mesh, DMA and reset programs share their synchronization routines
 $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAMS))): dv/tests/cases/top/mesh_common.inc
 
+# The counter programs share their snapshot macros
+$(addprefix $(SW_BUILD)/top/,counters.elf counters_wrap.elf): dv/tests/cases/top/counters.inc
+
 # The vector programs share their case loop and synchronization
 $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGRAMS))): dv/tests/cases/top/vector_common.inc

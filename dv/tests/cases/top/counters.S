@@ -1,6 +1,7 @@
 # Per-core counters read from software: cores 0 and 1 of cluster 0
 #include "fm_test.h"
 #include "top_macros.inc"
+#include "counters.inc"
 
   .equ DELAY_ITERATIONS, 3000
   .equ SLEEP_REQUESTS, 3
@@ -9,33 +10,6 @@
   .equ COUNTER_BITS, 0x1FD
   .equ SNAPSHOT_BYTES, 32
   .equ STORE_AREA, FM_TCDM_BASE + 0x400
-
-# minstret first, then mcycle and the six event counters
-.macro counters_read instret, cycle, e3, e4, e5, e6, e7, e8
-  csrr \instret, minstret
-  csrr \cycle, mcycle
-  csrr \e3, mhpmcounter3
-  csrr \e4, mhpmcounter4
-  csrr \e5, mhpmcounter5
-  csrr \e6, mhpmcounter6
-  csrr \e7, mhpmcounter7
-  csrr \e8, mhpmcounter8
-.endm
-
-# Stores the differences of the end snapshot (a2-a7, t3, t4) and the start
-# snapshot (s0-s7) in the order minstret, mcycle, hpm3 to hpm8
-.macro counters_store area
-  la t0, \area
-  .irp pair, "a2,s0", "a3,s1", "a4,s2", "a5,s3", "a6,s4", "a7,s5", "t3,s6", "t4,s7"
-  counters_sub \pair
-  .endr
-.endm
-
-.macro counters_sub end, start
-  sub \end, \end, \start
-  sw \end, 0(t0)
-  addi t0, t0, 4
-.endm
 
   .text
   .globl main

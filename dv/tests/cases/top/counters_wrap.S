@@ -1,6 +1,7 @@
 # Counter wraps and each mcountinhibit bit alone: core 0 of cluster 0 counts while core 1 keeps one bank busy
 #include "fm_test.h"
 #include "top_macros.inc"
+#include "counters.inc"
 
   .equ STORM_WORD, FM_TCDM_BASE + 0x800
   .equ STOP_OFFSET, 4
@@ -11,24 +12,6 @@
   .equ DELAY_ITERATIONS, 200
   .equ STRAIGHT_INSTRUCTIONS, 40
   .equ EVENT_BITS, 0x1F8
-
-# minstret first, then mcycle and the six event counters
-.macro counters_read instret, cycle, e3, e4, e5, e6, e7, e8
-  csrr \instret, minstret
-  csrr \cycle, mcycle
-  csrr \e3, mhpmcounter3
-  csrr \e4, mhpmcounter4
-  csrr \e5, mhpmcounter5
-  csrr \e6, mhpmcounter6
-  csrr \e7, mhpmcounter7
-  csrr \e8, mhpmcounter8
-.endm
-
-.macro counters_sub end, start
-  sub \end, \end, \start
-  sw \end, 0(t0)
-  addi t0, t0, 4
-.endm
 
 # Work that moves every counter: LMUL 8 additions that overflow the issue
 # queue, scalar stores into the bank that core 1 keeps busy, and two wait
@@ -64,10 +47,7 @@ inhibit\index\()_start:
 inhibit\index\()_end:
   counters_read a2, a3, a4, a5, a6, a7, t3, t4
   csrw mcountinhibit, zero
-  la t0, inhibit_result + 32 * \index
-  .irp pair, "a2,s0", "a3,s1", "a4,s2", "a5,s3", "a6,s4", "a7,s5", "t3,s6", "t4,s7"
-  counters_sub \pair
-  .endr
+  counters_store "inhibit_result + 32 * \index"
 .endm
 
   .text
