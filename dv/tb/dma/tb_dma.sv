@@ -345,8 +345,8 @@ module tb_dma;
     if (rst_n && done_event) done_events++;
   end
 
-  task automatic reg_access(int core, logic [11:0] offset, logic we, logic [31:0] wdata,
-                            output logic [31:0] rdata, output logic err);
+  // Offers one access from the next falling edge until it is accepted
+  task automatic reg_offer(int core, logic [11:0] offset, logic we, logic [31:0] wdata);
     @(negedge clk);
     reg_valid <= 1'b1;
     reg_req.addr <= {4'h1, offset};
@@ -355,6 +355,11 @@ module tb_dma;
     reg_req.be <= 4'hF;
     reg_req.core <= 2'(core);
     do @(posedge clk); while (!reg_ready);
+  endtask
+
+  task automatic reg_access(int core, logic [11:0] offset, logic we, logic [31:0] wdata,
+                            output logic [31:0] rdata, output logic err);
+    reg_offer(core, offset, we, wdata);
     @(negedge clk);
     reg_valid <= 1'b0;
     while (!reg_rsp_valid) @(posedge clk);
@@ -926,19 +931,8 @@ module tb_dma;
   // idle DMA, must read zero: that access's response is no DMA work.
   task automatic test_status_after_access();
     int errors_at_start = errors;
-    @(negedge clk);
-    reg_valid <= 1'b1;
-    reg_req.addr <= {4'h1, REG_SRC};
-    reg_req.we <= 1'b1;
-    reg_req.wdata <= '0;
-    reg_req.be <= 4'hF;
-    reg_req.core <= 2'(0);
-    do @(posedge clk); while (!reg_ready);
-    @(negedge clk);
-    reg_req.addr <= {4'h1, REG_STATUS};
-    reg_req.we <= 1'b0;
-    reg_req.core <= 2'(CORES - 1);
-    do @(posedge clk); while (!reg_ready);
+    reg_offer(0, REG_SRC, 1'b1, '0);
+    reg_offer(CORES - 1, REG_STATUS, 1'b0, '0);
     @(negedge clk);
     reg_valid <= 1'b0;
     if (!reg_rsp_valid) fail("no response to the STATUS read");
