@@ -177,15 +177,51 @@ package fm_pkg;
   localparam logic [5:0] C0_VRSQRTMUL = 6'b010011;
   localparam logic [5:0] C0_VGELU = 6'b010100;
 
+  // Floating-point custom-0 codes, all at SEW 32
+  localparam logic [5:0] C0_VFADD = 6'b100000;
+  localparam logic [5:0] C0_VFSUB = 6'b100001;
+  localparam logic [5:0] C0_VFMUL = 6'b100010;
+  localparam logic [5:0] C0_VFMIN = 6'b100011;
+  localparam logic [5:0] C0_VFMAX = 6'b100100;
+  localparam logic [5:0] C0_VFMACC = 6'b100101;
+  localparam logic [5:0] C0_VFDOT2 = 6'b100110;
+  localparam logic [5:0] C0_VFDOT4_E4M3 = 6'b100111;
+  localparam logic [5:0] C0_VFDOT4_E5M2 = 6'b101000;
+  localparam logic [5:0] C0_VFCVT = 6'b101001;
+  localparam logic [5:0] C0_VFREDSUM = 6'b101100;
+  localparam logic [5:0] C0_VFREDMAX = 6'b101101;
+  localparam logic [5:0] C0_VFREDMIN = 6'b101110;
+  localparam logic [5:0] C0_VFEXP = 6'b110000;
+  localparam logic [5:0] C0_VFRECMUL = 6'b110001;
+  localparam logic [5:0] C0_VFRSQRT = 6'b110010;
+  localparam logic [5:0] C0_VFRSQRTMUL = 6'b110011;
+  localparam logic [5:0] C0_VFGELU = 6'b110100;
+
+  // Conversion of vfcvt.v, chosen by its vs1 field
+  localparam logic [4:0] CVT_F32_TO_BF16 = 5'd0;
+  localparam logic [4:0] CVT_BF16_TO_F32 = 5'd1;
+  localparam logic [4:0] CVT_F32_TO_E4M3 = 5'd2;
+  localparam logic [4:0] CVT_E4M3_TO_F32 = 5'd3;
+  localparam logic [4:0] CVT_F32_TO_E5M2 = 5'd4;
+  localparam logic [4:0] CVT_E5M2_TO_F32 = 5'd5;
+  localparam logic [4:0] CVT_F32_TO_I32 = 5'd6;
+  localparam logic [4:0] CVT_I32_TO_F32 = 5'd7;
+
   // Non-linear unit element interface, one per lane
   localparam int NLU_LATENCY = 8;
 
-  typedef enum logic [2:0] {
-    NLU_EXP,
-    NLU_RECMUL,
-    NLU_RSQRT,
-    NLU_RSQRTMUL,
-    NLU_GELU
+  // The floating-point operations are {funct6[5], funct6[2:0]}
+  typedef enum logic [3:0] {
+    NLU_EXP      = 4'd0,
+    NLU_RECMUL   = 4'd1,
+    NLU_RSQRT    = 4'd2,
+    NLU_RSQRTMUL = 4'd3,
+    NLU_GELU     = 4'd4,
+    NLU_FEXP     = 4'd8,
+    NLU_FRECMUL  = 4'd9,
+    NLU_FRSQRT   = 4'd10,
+    NLU_FRSQRTMUL = 4'd11,
+    NLU_FGELU    = 4'd12
   } nlu_op_e;
 
   // Network interface requesters

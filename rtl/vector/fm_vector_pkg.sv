@@ -97,7 +97,10 @@ package fm_vector_pkg;
     ALU_WREDSUM,
     ALU_CPOP,
     ALU_FIRST,
-    ALU_MVXS
+    ALU_MVXS,
+    ALU_FREDSUM,
+    ALU_FREDMAX,
+    ALU_FREDMIN
   } alu_op_e;
 
   typedef enum logic [2:0] {
@@ -109,6 +112,31 @@ package fm_vector_pkg;
     MUL_DOTU,
     MUL_REQUANT
   } mul_op_e;
+
+  // Floating-point operations of the multiply pipe. A multiply-pipe micro-op
+  // carries {1'b1, fpu_op_e} for these and a mul_op_e for the integer ones.
+  typedef enum logic [4:0] {
+    FPU_ADD,
+    FPU_SUB,
+    FPU_MUL,
+    FPU_MIN,
+    FPU_MAX,
+    FPU_MACC,
+    FPU_DOT2,
+    FPU_DOT4_E4M3,
+    FPU_DOT4_E5M2,
+    FPU_F32_TO_BF16,
+    FPU_BF16_TO_F32,
+    FPU_F32_TO_E4M3,
+    FPU_E4M3_TO_F32,
+    FPU_F32_TO_E5M2,
+    FPU_E5M2_TO_F32,
+    FPU_F32_TO_I32,
+    FPU_I32_TO_F32
+  } fpu_op_e;
+
+  // Cycles from i_valid to o_valid of the pipelined FP32 adder fm_vfadd
+  localparam int FADD_LATENCY = 4;
 
   typedef enum logic [2:0] {
     MEM_UNIT,

@@ -400,7 +400,7 @@ module fm_vlane
     if (i_nlu.valid) begin
       logic [31:0] word;
       word = nlu_word;
-      nlu_op_r <= nlu_op_e'(i_nlu.op[2:0]);
+      nlu_op_r <= nlu_op_e'(i_nlu.op[3:0]);
       nlu_scalar_r <= i_nlu.scalar;
       nlu_tag_r <= {i_nlu.raddr_c, i_nlu.step, 1'b0};
       if (i_nlu.ew == EW_32) nlu_operand_r <= word;

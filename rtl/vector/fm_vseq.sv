@@ -204,7 +204,7 @@ module fm_vseq
       uop.vs1_vector = (funct3 == 3'b000);
       if (funct6[4]) begin
         uop.pipe = PIPE_NLU;
-        uop.op   = 6'(funct6[2:0]);
+        uop.op   = 6'({funct6[5], funct6[2:0]});
       end else begin
         uop.pipe = PIPE_MUL;
         uop.ew   = EW_32;
