@@ -891,8 +891,11 @@ extension is:
 
 Any other vector encoding raises an illegal-instruction exception in the
 core, as does an instruction whose register groups are misaligned for
-LMUL or overlap in a way RVV reserves. Tail and masked-off elements are
-left undisturbed, whatever ``vta`` and ``vma`` say.
+LMUL or overlap in a way RVV reserves. This includes every floating-point
+instruction of RVV (the OPFVV and OPFVF encodings, ``funct3`` ``001`` and
+``101`` of OP-V). Floating-point arithmetic is done only by the custom-0
+instructions in Floating-point instructions below. Tail and masked-off
+elements are left undisturbed, whatever ``vta`` and ``vma`` say.
 
 A vector memory access that can fault is executed serially. The first
 faulting element stops it: elements before it are written, none after it,
@@ -984,7 +987,8 @@ OP-V.
    * - 24:20
      - ``vs2``
    * - 19:15
-     - ``vs1`` or ``rs1``, zero for the unary instructions
+     - ``vs1`` or ``rs1``, zero for the unary instructions except
+       ``vfcvt.v``, where it selects the conversion
    * - 14:12
      - ``funct3``: ``000`` for ``.vv``, ``100`` for ``.vx``, ``010`` for
        unary
@@ -1037,6 +1041,411 @@ OP-V.
 
 A custom instruction executed with another SEW than its table entry raises
 an illegal-instruction exception.
+
+The floating-point custom instructions, ``funct6`` ``100000`` to ``110100``,
+are given in the next section.
+
+Floating-point instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point instructions compute in FP32 on 32-bit elements. Weights
+and activations are kept as BF16 or FP8 codes, packed two or four to a word
+along the reduction dimension as the INT8 kernels pack their bytes. The dot
+products multiply the narrow codes and accumulate in FP32, and ``vfcvt.v``
+converts between FP32 and the narrow formats. Every instruction needs
+SEW 32. Masking, tail elements and ``vstart`` follow the other element-wise
+instructions, and the reductions follow the integer reductions.
+
+The scalar core has no floating-point unit. A scalar floating-point operand
+is the FP32 bit pattern in ``x[rs1]``. A ``.vx`` form reads all 32 bits of
+``x[rs1]``, which the dot products take as two BF16 or four FP8 codes in the
+same layout as a vector element. There is no rounding-mode CSR and there are
+no exception flags. Like every vector instruction, these need ``mstatus.VS``
+to be on, and they depend on nothing else in ``mstatus``.
+
+Formats
+^^^^^^^
+
+.. list-table:: Floating-point formats
+   :header-rows: 1
+
+   * - Format
+     - Sign, exponent, fraction bits
+     - Bias
+     - Largest finite value
+     - Infinities
+     - NaN codes
+     - Canonical NaN
+   * - FP32
+     - 1, 8, 23
+     - 127
+     - (2 - 2^-23) x 2^127 (``0x7F7F_FFFF``)
+     - ``0x7F80_0000``, ``0xFF80_0000``
+     - exponent 255, fraction nonzero
+     - ``0x7FC0_0000``
+   * - BF16
+     - 1, 8, 7
+     - 127
+     - (2 - 2^-7) x 2^127 (``0x7F7F``)
+     - ``0x7F80``, ``0xFF80``
+     - exponent 255, fraction nonzero
+     - ``0x7FC0``
+   * - E4M3
+     - 1, 4, 3
+     - 7
+     - 448 (``0x7E``)
+     - none
+     - ``0x7F``, ``0xFF``
+     - ``0x7F``
+   * - E5M2
+     - 1, 5, 2
+     - 15
+     - 57344 (``0x7B``)
+     - ``0x7C``, ``0xFC``
+     - ``0x7D`` to ``0x7F``, ``0xFD`` to ``0xFF``
+     - ``0x7E``
+
+BF16 is the upper half of FP32. E4M3 and E5M2 are the OCP 8-bit
+floating-point formats (OFP8). E4M3 uses its top exponent for numbers as
+well, so only ``S.1111.111`` is NaN and the largest value is
+``S.1111.110``.
+
+FP32 and BF16 subnormal inputs are read as zero of the same sign, by every
+instruction (``vfmin``, ``vfmax``, the conversions and the reductions
+included), and no instruction produces an FP32 or BF16 subnormal. FP8
+subnormals are exact on input and are produced by the conversions. The
+smallest positive FP8 values are 2^-9 in E4M3 and 2^-16 in E5M2 (code
+``0x01``).
+
+Rounding and special values
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every result, and each of the two steps of ``vfdot2``, is the exact result
+of its operation rounded once, to nearest with ties to even. The NLU
+instructions form their results by their own steps, given in Non-linear
+unit. An FP32 or BF16 result is formed in three steps:
+
+#. The exact value is rounded to 24 (FP32) or 8 (BF16) significant bits as
+   if the exponent had no limit.
+#. If the rounded magnitude is 2^128 or more, the result is an infinity
+   with the sign of the exact value.
+#. If the rounded magnitude is below 2^-126, the smallest normal, the
+   result is a zero with the sign of the exact value. Otherwise it is the
+   rounded value.
+
+Tininess is thus judged after rounding, with an unbounded exponent. A value
+that rounds up to 2^-126 is kept, and a value whose rounding stays below
+2^-126 becomes zero even where IEEE 754 rounding at subnormal precision
+would reach 2^-126. For example, ``vfmacc`` with ``vd[i]`` = 2^-126
+(``0x0080_0000``), ``vs1[i]`` = 2^-100 (``0x0D80_0000``) and
+``vs2[i]`` = -2^-51 (``0xA600_0000``) has the exact result
+2^-126 - 2^-151. That lies halfway between 2^-126 - 2^-150 (odd) and
+2^-126 (even), so it rounds to 2^-126 and the result is ``0x0080_0000``.
+With ``vs2[i]`` = -2^-50 (``0xA680_0000``) the exact result
+2^-126 - 2^-150 already has 24 significant bits, stays below 2^-126 and
+gives +0, although IEEE 754 with subnormals gives ``0x0080_0000``. Likewise
+``vfmul`` of 2^-63 and 2^-64 gives +0, where IEEE 754 gives the subnormal
+``0x0040_0000``.
+
+A NaN result is always the canonical NaN of its format. The result is NaN
+when an operand is NaN (quiet or signaling), for zero times infinity, and
+for a sum of +inf and -inf. ``vfmin``, ``vfmax`` and their reductions are
+the exception. They follow RISC-V ``fmin.s`` and ``fmax.s`` on the
+operands as read (subnormals as zero): -0 is below +0, a NaN and a number
+give the number, and two NaNs give the canonical NaN. For example,
+``vfmin`` of ``0x0000_0001`` and ``0x8000_0000`` gives ``0x8000_0000``,
+and ``vfmax`` of ``0x7F80_0001`` and 2.0 gives 2.0.
+
+A zero result takes its sign as IEEE 754 addition gives it under round to
+nearest. A sum whose nonzero terms cancel exactly is +0, and a sum of zeros
+is -0 only when every term is -0. A product with a zero operand is a zero
+term whose sign is the exclusive OR of the operand signs. The terms are
+``a`` and ``b`` for ``vfadd``, ``a`` and ``-b`` for ``vfsub``, the product
+and the addend for ``vfmacc`` and for each step of ``vfdot2``, and
+``vd[i]`` and the four products for ``vfdot4``. A nonzero exact result that
+becomes zero keeps its own sign.
+
+For example:
+
+* ``vfadd`` of 1.0 and 2^-24 is a tie between 1.0 and 1 + 2^-23 and gives
+  1.0 (``0x3F80_0000``), and 1.0 plus 3 x 2^-24 gives 1 + 2^-22
+  (``0x3F80_0002``);
+* ``vfmul`` of 2^127 and 2.0 gives +inf (``0x7F80_0000``), and of 0 and
+  +inf the canonical NaN;
+* ``vfadd`` of ``0x0000_0001`` and ``0x8000_0000`` gives +0, because the
+  subnormal is read as +0, and ``vfsub`` of -0 and +0 gives -0.
+
+Encoding
+^^^^^^^^
+
+The instructions use the custom-0 fields above. In the table, ``a`` is
+``vs2[i]``, ``b`` is ``vs1[i]`` for ``.vv`` or ``x[rs1]`` for ``.vx``, and
+``c`` is the old ``vd[i]``. The element-wise instructions and ``vfcvt.v``
+run in the multiply pipe, the reductions in the reduction path of the ALU,
+and the NLU instructions in the non-linear unit.
+
+.. list-table:: Floating-point custom-0 instructions (SEW 32)
+   :header-rows: 1
+
+   * - funct6
+     - Instruction
+     - Forms (``funct3``)
+     - Result element ``i``
+   * - ``100000``
+     - ``vfadd``
+     - ``.vv`` (``000``), ``.vx`` (``100``)
+     - ``a + b``
+   * - ``100001``
+     - ``vfsub``
+     - ``.vv``, ``.vx``
+     - ``a - b``
+   * - ``100010``
+     - ``vfmul``
+     - ``.vv``, ``.vx``
+     - ``a x b``
+   * - ``100011``
+     - ``vfmin``
+     - ``.vv``, ``.vx``
+     - ``fmin(a, b)``
+   * - ``100100``
+     - ``vfmax``
+     - ``.vv``, ``.vx``
+     - ``fmax(a, b)``
+   * - ``100101``
+     - ``vfmacc``
+     - ``.vv``, ``.vx``
+     - ``b x a + c``, rounded once
+   * - ``100110``
+     - ``vfdot2``
+     - ``.vv``, ``.vx``
+     - ``t = lo(a) x lo(b) + c``, rounded once to an FP32 result, then
+       ``hi(a) x hi(b) + t``, rounded once (BF16 halves)
+   * - ``100111``
+     - ``vfdot4.e4m3``
+     - ``.vv``, ``.vx``
+     - ``c`` plus the four products of byte ``k`` of ``a`` and byte ``k``
+       of ``b`` (E4M3), summed exactly and rounded once
+   * - ``101000``
+     - ``vfdot4.e5m2``
+     - ``.vv``, ``.vx``
+     - As ``vfdot4.e4m3`` with E5M2 bytes
+   * - ``101001``
+     - ``vfcvt.v``
+     - unary (``010``), the ``vs1`` field selects the conversion
+     - ``a`` converted, see Conversions
+   * - ``101100``
+     - ``vfredsum.vs``
+     - ``.vs`` (``000``)
+     - FP32 sum of the active elements and ``vs1[0]`` into ``vd[0]``,
+       see Reductions
+   * - ``101101``
+     - ``vfredmax.vs``
+     - ``.vs`` (``000``)
+     - ``fmax`` of the active elements and ``vs1[0]`` into ``vd[0]``
+   * - ``101110``
+     - ``vfredmin.vs``
+     - ``.vs`` (``000``)
+     - ``fmin`` of the active elements and ``vs1[0]`` into ``vd[0]``
+   * - ``110000``
+     - ``vfexp.vx``
+     - ``.vx``
+     - ``exp(a - x[rs1])``, BF16 result, see Non-linear unit
+   * - ``110001``
+     - ``vfrecmul.vx``
+     - ``.vx``
+     - ``a x (1 / x[rs1])``, BF16 result, see Non-linear unit
+   * - ``110010``
+     - ``vfrsqrt.v``
+     - unary, ``vs1`` field 0
+     - ``1 / sqrt(a)``, BF16 result, see Non-linear unit
+   * - ``110011``
+     - ``vfrsqrtmul.vx``
+     - ``.vx``
+     - ``a x (1 / sqrt(x[rs1]))``, BF16 result, see Non-linear unit
+   * - ``110100``
+     - ``vfgelu.v``
+     - unary, ``vs1`` field 0
+     - ``GELU(a)``, BF16 result, see Non-linear unit
+
+An illegal-instruction exception is raised when SEW is not 32, when
+``funct3`` is not one of the instruction's forms, when the ``vs1`` field of
+``vfcvt.v`` is above 7 or that of ``vfrsqrt.v`` or ``vfgelu.v`` is not 0,
+and for a ``funct6`` from ``100000`` to ``111111`` that the table does not
+list. Like the integer custom instructions, every instruction of the
+table except the reductions also raises it for a register group that is
+misaligned for LMUL and, when masked, for ``vd`` = ``v0``. The reductions
+follow ``vredsum.vs`` instead. Only ``vs2`` is a register group, ``vd`` and
+``vs1`` are single registers, and a nonzero ``vstart`` raises an
+illegal-instruction exception.
+
+Dot products
+^^^^^^^^^^^^
+
+``vfdot2`` takes each 32-bit element as two BF16 codes, ``lo`` in bits 15:0
+and ``hi`` in bits 31:16, whose FP32 values are exact (a BF16 subnormal
+reads as zero). It computes in two fused steps, low halves first. The
+intermediate ``t`` is an FP32 result under the rules above, so it may be
+flushed, infinite or NaN. For example, ``a`` = ``b`` = ``0x3980_3980``
+(2^-12 in both halves) with ``c`` = 1.0 adds 2^-24 to 1.0 twice, and each
+step rounds back to 1.0, so the result is ``0x3F80_0000``. One rounding of
+the exact sum would give ``0x3F80_0001``.
+
+``vfdot4`` takes each element as four FP8 codes, byte ``k`` in bits
+``8k+7:8k``, both operands in the format of the instruction. The four
+products are exact, and their sum with ``c`` (an FP32 value, subnormal read
+as zero) is formed exactly and then rounded once. Because the sum is exact,
+``c`` = 2^24 (``0x4B80_0000``) with two products of 1.0 gives 2^24 + 2
+(``0x4B80_0001``), where two FP32 additions would give 2^24. Any NaN code
+among the eight bytes, or a NaN ``c``, gives NaN. In E5M2 an infinity
+times zero gives NaN, +inf and -inf among the terms give NaN, and otherwise
+an infinite term gives that infinity. The sign of a zero result follows the
+terms (E4M3, with 1.0 = ``0x38`` and -1.0 = ``0xB8``):
+
+* ``c`` = -0 and four -0 products (``a`` = ``0x8080_8080``, ``b`` = 0)
+  give -0 (``0x8000_0000``);
+* ``c`` = -0 with one product +0 (``a`` = ``0x8080_8000``, ``b`` = 0) gives
+  +0;
+* ``c`` = -0 with products 1.0 and -1.0 that cancel (``a`` =
+  ``0x0000_3838``, ``b`` = ``0x0000_B838``) gives +0.
+
+Conversions
+^^^^^^^^^^^
+
+A conversion to a narrow format leaves its code in the low bits of the
+element with the upper bits zero. A conversion from a narrow format reads
+only the bits of the code and ignores the bits above it, so a word of packed
+codes can be converted after a shift, without masking.
+
+.. list-table:: vfcvt.v conversions
+   :header-rows: 1
+
+   * - ``vs1`` field
+     - Conversion
+     - Bits of ``a`` read
+     - Result
+   * - 0
+     - FP32 to BF16
+     - 31:0
+     - BF16 code in bits 15:0
+   * - 1
+     - BF16 to FP32
+     - 15:0
+     - FP32, exact
+   * - 2
+     - FP32 to E4M3
+     - 31:0
+     - E4M3 code in bits 7:0, saturating
+   * - 3
+     - E4M3 to FP32
+     - 7:0
+     - FP32, exact
+   * - 4
+     - FP32 to E5M2
+     - 31:0
+     - E5M2 code in bits 7:0, saturating
+   * - 5
+     - E5M2 to FP32
+     - 7:0
+     - FP32, exact
+   * - 6
+     - FP32 to int32
+     - 31:0
+     - signed 32-bit integer, saturating
+   * - 7
+     - int32 to FP32
+     - 31:0, signed
+     - FP32
+
+FP32 to BF16 rounds to 8 significant bits under the rules above, so
+``0x3F80_8000`` (1 + 2^-8, a tie) gives ``0x3F80`` and ``0x7F7F_FFFF``
+overflows to ``0x7F80``. The conversions to FP32 are exact, with NaN codes
+giving ``0x7FC0_0000`` and E5M2 infinities giving infinities. No FP8 value
+is an FP32 subnormal. BF16 to FP32 differs from ``vsll.vi`` by 16 only in
+flushing subnormals and in the canonical NaN.
+
+A conversion to FP8 rounds to nearest, ties to even, on the value grid of
+the format: 4 (E4M3) or 3 (E5M2) significant bits among normal values and
+steps of 2^-9 or 2^-16 among subnormal ones. A value that rounds to zero
+gives zero with its sign. A finite value whose rounded magnitude exceeds the
+largest finite value, and an infinity, give the largest finite value with
+their sign (``0x7E`` or ``0xFE`` for E4M3, ``0x7B`` or ``0xFB`` for E5M2).
+NaN gives the canonical NaN. For example:
+
+* E4M3 of 464.0 is a tie between 448 and 480 and gives 448 (``0x7E``);
+  480.0 saturates to 448 (``0x7E``) and -inf to -448 (``0xFE``);
+* E4M3 of 2^-10 is a tie between 0 and 2^-9 and gives +0 (``0x00``), and
+  3 x 2^-10 gives 2^-8 (``0x02``);
+* E5M2 of 61440.0 rounds to 65536 and saturates to 57344 (``0x7B``), where
+  an IEEE-style conversion would give an infinity.
+
+FP32 to int32 rounds the value to the nearest integer, ties to even, and
+saturates. Values above 2^31 - 1 and +inf give ``0x7FFF_FFFF``, values
+below -2^31 and -inf give ``0x8000_0000``, NaN gives ``0x7FFF_FFFF``, and
+zeros and subnormals give 0. For example, 2.5 gives 2, 3.5 gives 4, -2.5
+gives -2 (``0xFFFF_FFFE``) and -0.5 gives 0. Int32 to FP32 rounds to
+nearest, ties to even, so 16777217 gives 16777216 (``0x4B80_0000``) and
+``0x7FFF_FFFF`` gives 2^31 (``0x4F00_0000``).
+
+Reductions
+^^^^^^^^^^
+
+The reductions combine the active elements of the ``vs2`` group with
+``vs1[0]`` and write the FP32 result to element 0 of ``vd``. The other
+elements of ``vd`` are left unchanged. Element ``i`` is active when
+``i`` < ``vl`` and, for a masked reduction, its bit in ``v0`` is set. With
+``vl`` = 0 nothing is written. A reduction writes ``vd[0]`` when it
+completes, and an instruction that reads ``vd`` waits for that completion,
+as it does behind the integer reductions.
+
+``vfredmax.vs`` and ``vfredmin.vs`` apply ``fmax`` or ``fmin`` over
+``vs1[0]`` and the active elements. Under the rules above the order does
+not matter. With no active element the result is ``vs1[0]`` as read (a
+subnormal as zero, a NaN as the canonical NaN).
+
+FP32 addition is not associative, so ``vfredsum.vs`` adds in one fixed
+order, which depends on the number of lanes ``LANES`` (4 in the large
+build, 2 in the small one):
+
+#. Element ``i`` belongs to lane ``l = i mod LANES`` and element group
+   ``g = i div LANES``.
+#. Every lane has four accumulators ``A[l][0]`` to ``A[l][3]``, which
+   start at -0 (``0x8000_0000``).
+#. For ``g`` = 0, 1, 2 and so on, every active element ``i`` of group
+   ``g`` is added into its accumulator, ``A[l][g mod 4] = A[l][g mod 4] +
+   vs2[i]``. Inactive elements add nothing.
+#. The ``4 x LANES`` values ``v[4l + k] = A[l][k]`` are added in a binary
+   tree. Each level replaces every pair ``v[2p]``, ``v[2p+1]`` by
+   ``v[2p] + v[2p+1]``, until one value ``T`` remains.
+#. The result is ``T + vs1[0]``.
+
+Every addition is an FP32 addition under the rules above. For example,
+with ``LANES`` = 2, ``vl`` = 6, no mask, ``vs2`` elements 2^24, 1, 1, 1,
+-2^24, 1 and ``vs1[0]`` = 0.5:
+
+.. list-table:: vfredsum.vs example with two lanes
+   :header-rows: 1
+
+   * - Value
+     - Lane 0
+     - Lane 1
+   * - ``A[l][0]``, group 0
+     - element 0: 2^24
+     - element 1: 1
+   * - ``A[l][1]``, group 1
+     - element 2: 1
+     - element 3: 1
+   * - ``A[l][2]``, group 2
+     - element 4: -2^24
+     - element 5: 1
+   * - ``A[l][3]``
+     - -0
+     - -0
+
+The tree starts from ``v`` = (2^24, 1, -2^24, -0, 1, 1, 1, -0). Its first
+level gives (2^24, -2^24, 2, 1), because 2^24 + 1 is a tie that rounds to
+2^24. The second level gives (+0, 3) and the third 3. The result is
+3 + 0.5 = 3.5 (``0x4060_0000``). The exact sum is 4.5, and adding the
+elements one at a time from element 0 would give 1.5.
 
 Non-linear unit
 ---------------
