@@ -936,3 +936,86 @@ R-5 to R-9 came out of that review. These rules held in every case tried:
 * The reduction delay ``REDUCE_LAUNCH_DELAY + log2(4 * LANES) + 2`` gives 8
   and 7, the NLU writes after one operand register and ``NLU_LATENCY``, and
   ``vl - 1`` of the strided product fits in 9 bits (at most 255).
+
+The plan for the BF16 and FP8 paths was reviewed in the same way before
+its design work, and DR-18 to DR-23 came out of that review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - DR-18
+     - ``vfredsum.vs`` at SEW 32 and LMUL 8 gives each lane's accumulator
+       a new element in every cycle, and an FP32 add does not fit in one
+       2.5 ns cycle. A pipelined adder still holds the last groups when
+       the tree starts and the ALU clock gate closes, and a deeper shared
+       tree would cost the Q7.8 softmax 12 cycles (262 against its target
+       of 256).
+     - serious
+     - Group ``g`` goes to accumulator ``g mod 4`` of its lane, so the
+       adder has four cycles per element, and the accumulators start at
+       -0. ``vfredsum.vs`` has its own launch delay, tree latency and W1
+       booking, and the ALU clock gate stays open while the adder holds an
+       element. The integer reductions, ``vfredmax.vs`` and
+       ``vfredmin.vs`` keep their latency.
+     - ``make test-vector`` and top ``fp_reduce`` (the three reductions at
+       LMUL 1 to 8, masked, beside the other pipes, against the model);
+       top ``softmax_target`` unchanged
+     - not yet run
+   * - DR-19
+     - FP8 results of the NLU cannot meet the error bounds. E4M3
+       GELU(2.9) = 2.895 rounds to 3.0 (0.105 off), an E4M3 probability
+       of 0.97 is at least 0.03 off, and an E4M3 1/sqrt(0.9) at least 5%.
+     - serious
+     - The NLU returns BF16 only, and FP8 comes from converting the BF16
+       result. The bounds apply to BF16 results over the requirements'
+       ranges (over [-8, 8] the GELU segment error plus half a BF16 ulp
+       stays below 0.03).
+     - ``make test-nlu-accuracy`` (every BF16 input code of each
+       floating-point NLU instruction against float64)
+     - not yet run
+   * - DR-20
+     - Conversions in the multiply pipe and stage 8 of the NLU reach one
+       shared rounding unit in the same cycle, and nothing books it.
+     - serious
+     - ``fm_vfpu`` has its own rounding to the narrow formats, and the NLU
+       rounds to BF16 on its own.
+     - top ``fp_nlu_convert`` (a conversion stream beside a ``vfexp.vx``
+       stream, against the model)
+     - not yet run
+   * - DR-21
+     - With FP8 result formats, an NLU overflow such as exp(7) in E4M3 has
+       no defined result, and an E5M2 infinity does not convert exactly.
+     - minor
+     - Gone with the FP8 results (DR-19). A BF16 overflow is an infinity,
+       and the specification lists every special result.
+     - ``make test-nlu`` and top ``fp_nlu_corners`` (every floating-point
+       special result)
+     - not yet run
+   * - DR-22
+     - ``vfdot4.e4m3`` with ``vd`` = -0 and four -0 products gives -0 by
+       IEEE addition but +0 when an exact fixed-point sum is added to
+       ``vd``.
+     - minor
+     - A zero result takes its sign as IEEE addition of ``vd`` and the four
+       products gives it, so it is -0 only when every term is -0.
+     - ``make test-vfpu`` (directed signed-zero cases), ``make
+       test-fp-model`` and the random top-level programs
+     - not yet run
+   * - DR-23
+     - The plan said narrow codes sit zero-extended as ``vrequant.vx``
+       leaves an int8, but ``vrequant.vx`` sign-extends. It also gave the
+       large build's dot-product rates as figures per core.
+     - minor
+     - Conversions to a narrow format zero-extend, and conversions from one
+       ignore the upper bits. Rates are given per lane (4 FP8 and 2 BF16
+       multiply-accumulates per cycle).
+     - top ``fp_convert`` (nonzero upper bits) and top ``fp_rate`` on both
+       builds
+     - not yet run
