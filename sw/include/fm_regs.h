@@ -92,6 +92,34 @@
 #define FM_C0_VRSQRT             0x12u
 #define FM_C0_VRSQRTMUL          0x13u
 #define FM_C0_VGELU              0x14u
+#define FM_C0_VFADD              0x20u
+#define FM_C0_VFSUB              0x21u
+#define FM_C0_VFMUL              0x22u
+#define FM_C0_VFMIN              0x23u
+#define FM_C0_VFMAX              0x24u
+#define FM_C0_VFMACC             0x25u
+#define FM_C0_VFDOT2             0x26u
+#define FM_C0_VFDOT4_E4M3        0x27u
+#define FM_C0_VFDOT4_E5M2        0x28u
+#define FM_C0_VFCVT              0x29u
+#define FM_C0_VFREDSUM           0x2Cu
+#define FM_C0_VFREDMAX           0x2Du
+#define FM_C0_VFREDMIN           0x2Eu
+#define FM_C0_VFEXP              0x30u
+#define FM_C0_VFRECMUL           0x31u
+#define FM_C0_VFRSQRT            0x32u
+#define FM_C0_VFRSQRTMUL         0x33u
+#define FM_C0_VFGELU             0x34u
+
+/* vfcvt.v conversions, in the vs1 field */
+#define FM_VFCVT_F32_TO_BF16     0u
+#define FM_VFCVT_BF16_TO_F32     1u
+#define FM_VFCVT_F32_TO_E4M3     2u
+#define FM_VFCVT_E4M3_TO_F32     3u
+#define FM_VFCVT_F32_TO_E5M2     4u
+#define FM_VFCVT_E5M2_TO_F32     5u
+#define FM_VFCVT_F32_TO_I32      6u
+#define FM_VFCVT_I32_TO_F32      7u
 
 #define FM_REG32(addr)           (*(volatile uint32_t *)(uintptr_t)(addr))
 
