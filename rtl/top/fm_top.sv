@@ -441,34 +441,4 @@ module fm_top
     $error("fm_top supports an L2 of 16 KiB or a power of two from 128 KiB to 8 MiB");
   end
 
-`ifndef SYNTHESIS
-  // Concurrent assertions are off from time zero until every reset register
-  // holds a reset. Before that a unit's reset register may still hold its
-  // random power-up value, and the unit's assertions would check random
-  // state. Control types 4 and 3 are off and on, type 1 selects concurrent
-  // assertions, so the units' immediate parameter checks still run.
-  logic [ ROUTERS-1:0] router_reset_held;
-  logic [CLUSTERS-1:0] cluster_reset_held;
-
-  for (genvar r = 0; r < ROUTERS; r++) begin : g_router_reset_held
-    assign router_reset_held[r] = !g_router[r].router_rst_n_r;
-  end
-
-  for (genvar c = 0; c < CLUSTERS; c++) begin : g_cluster_reset_held
-    assign cluster_reset_held[c] = !g_cluster[c].cluster_rst_n_r &&
-        !g_cluster[c].u_cluster.ni_rst_n_r && !g_cluster[c].u_cluster.ebp_rst_n_r &&
-        !g_cluster[c].u_cluster.cluster_rst_n_r && !g_cluster[c].u_cluster.ni_cluster_rst_n_r &&
-        (g_cluster[c].u_cluster.unit_rst_n_r == '0);
-  end
-
-  initial $assertcontrol(4, 1);
-
-  always @(posedge i_clk) begin
-    if (!apb_rst_n_r && !debug_rst_n_r && !memtile_rst_n_r && (router_reset_held == '1) &&
-        (cluster_reset_held == '1)) begin
-      $assertcontrol(3, 1);
-    end
-  end
-`endif
-
 endmodule
