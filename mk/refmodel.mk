@@ -4,7 +4,7 @@ REFMODEL_BUILD := $(BUILD)/refmodel
 REFMODEL_CXX ?= g++
 REFMODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Idv/model
 REFMODEL_LIB_SOURCES := $(filter-out dv/model/fm_model_main.cpp,$(wildcard dv/model/fm_model_*.cpp)) \
-	dv/model/fm_nlu_model.cpp
+	dv/model/fm_nlu_model.cpp dv/model/fm_fp_model.cpp
 REFMODEL_HEADERS := $(wildcard dv/model/*.h)
 REFMODEL_OBJECTS := $(patsubst dv/model/%.cpp,$(REFMODEL_BUILD)/obj/%.o,$(REFMODEL_LIB_SOURCES))
 REFMODEL_CASE_DIRS := $(wildcard $(addprefix dv/tests/cases/,core vector cluster softmax))

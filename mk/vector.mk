@@ -8,7 +8,7 @@ VECTOR_SOURCES := $(wildcard rtl/vector/*.sv rtl/common/*.sv rtl/pkg/*.sv) dv/tb
 	dv/tb/vector/vector_model.svh dv/tb/vector/vector_sequences.svh dv/tb/vector/vector_vlsu_cases.svh
 # Directed runs beside the full one, each selected by the plusarg of its name
 VECTOR_TESTS := masked_hold short_load_run serial_store_fault
-VECTOR_MODEL := dv/model/fm_nlu_model.cpp
+VECTOR_MODEL := dv/model/fm_nlu_model.cpp dv/model/fm_fp_model.cpp
 
 TEST_TARGETS += test-vector
 
@@ -26,7 +26,7 @@ $(VECTOR_BUILD)/$(1)/Vtb_vector: $(VECTOR_SOURCES) $(VECTOR_MODEL) rtl/vector/ve
 		-Wno-fatal --top-module tb_vector $(vector_param_$(1)) --Mdir $(VECTOR_BUILD)/$(1) \
 		-o Vtb_vector -Idv/tb/vector -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
 		-F rtl/common/common.f -F rtl/vector/vector.f dv/tb/vector/tb_vector.sv \
-		$(CURDIR)/$(VECTOR_MODEL) > $(VECTOR_BUILD)/$(1)/build.log 2>&1 \
+		$(addprefix $(CURDIR)/,$(VECTOR_MODEL)) > $(VECTOR_BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
 	$$(MAKE) --no-print-directory -C $(VECTOR_BUILD)/$(1) -f Vtb_vector.mk $(VERILATOR_MAKEFLAGS) $(VECTOR_OPT) \
 		>> $(VECTOR_BUILD)/$(1)/build.log 2>&1 || (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
