@@ -2,7 +2,9 @@
 #include "fm_model_vector.h"
 
 #include <algorithm>
+#include <vector>
 
+#include "fm_fp_model.h"
 #include "fm_nlu_model.h"
 
 namespace fm {
@@ -687,7 +689,7 @@ void VectorUnit::scalar_move(uint32_t insn, fm_commit_t &commit) {
   }
 }
 
-// Custom-0: dot product, requantize and the non-linear unit
+// Custom-0: dot product, requantize, floating point and the non-linear unit
 void VectorUnit::custom(uint32_t insn, fm_commit_t &commit) {
   const unsigned vd = field(insn, 11, 7);
   const unsigned form = field(insn, 14, 12);
@@ -731,9 +733,37 @@ void VectorUnit::custom(uint32_t insn, fm_commit_t &commit) {
       break;
     case FM_NLU_VRSQRT:
     case FM_NLU_VGELU:
+    case FM_NLU_VFRSQRT:
+    case FM_NLU_VFGELU:
       require(shape == Shape::kUnary && rs1 == 0);
       required_width = fm_nlu_sew(funct6);
       break;
+    case FM_NLU_VFEXP:
+    case FM_NLU_VFRECMUL:
+    case FM_NLU_VFRSQRTMUL:
+      require(shape == Shape::kVectorScalar);
+      required_width = fm_nlu_sew(funct6);
+      break;
+    case FM_FP_VFADD:
+    case FM_FP_VFSUB:
+    case FM_FP_VFMUL:
+    case FM_FP_VFMIN:
+    case FM_FP_VFMAX:
+    case FM_FP_VFMACC:
+    case FM_FP_VFDOT2:
+    case FM_FP_VFDOT4_E4M3:
+    case FM_FP_VFDOT4_E5M2:
+      require(shape != Shape::kUnary);
+      break;
+    case FM_FP_VFCVT:
+      require(shape == Shape::kUnary && rs1 <= FM_CVT_I32_TO_F32);
+      break;
+    case FM_FP_VFREDSUM:
+    case FM_FP_VFREDMAX:
+    case FM_FP_VFREDMIN:
+      require(shape == Shape::kVectorVector && width == 32);
+      fp_reduction(insn, commit);
+      return;
     default:
       require(false);
   }
@@ -763,6 +793,9 @@ void VectorUnit::custom(uint32_t insn, fm_commit_t &commit) {
       result = static_cast<uint32_t>(sum);
     } else if (funct6 == 0x02) {
       result = static_cast<uint32_t>(requantize(static_cast<int32_t>(a), scalar));
+    } else if (funct6 >= FM_FP_VFADD && funct6 <= FM_FP_VFCVT) {
+      const uint32_t b = shape == Shape::kVectorVector ? element(rs1, i, 32) : scalar;
+      result = fm_fp_element(funct6, rs1, a, b, element(vd, i, 32));
     } else {
       result = fm_nlu_op(funct6, a, scalar);
     }
@@ -770,6 +803,34 @@ void VectorUnit::custom(uint32_t insn, fm_commit_t &commit) {
   }
   hart_.vstart = 0;
   record(vd, group, commit);
+}
+
+// vfredsum.vs, vfredmax.vs and vfredmin.vs
+void VectorUnit::fp_reduction(uint32_t insn, fm_commit_t &commit) {
+  const unsigned vd = field(insn, 11, 7);
+  const unsigned vs1 = field(insn, 19, 15);
+  const unsigned vs2 = field(insn, 24, 20);
+  const bool vm = field(insn, 25, 25);
+  const unsigned funct6 = field(insn, 31, 26);
+
+  require(hart_.vstart == 0);
+  require_aligned(vs2, lmul());
+  if (hart_.vl == 0) {
+    record(vd, 1, commit);
+    return;
+  }
+
+  std::vector<uint32_t> elements(hart_.vl);
+  std::vector<uint8_t> enabled(hart_.vl);
+  for (uint32_t i = 0; i < hart_.vl; ++i) {
+    elements[i] = element(vs2, i, 32);
+    enabled[i] = active(i, vm) ? 1 : 0;
+  }
+  const unsigned lanes = vlenb_ * 8 / 64;
+  const uint32_t result =
+      fm_fp_reduce(funct6, elements.data(), enabled.data(), hart_.vl, lanes, element(vs1, 0, 32));
+  set_element(vd, 0, 32, result);
+  record(vd, 1, commit);
 }
 
 }  // namespace fm

@@ -38,6 +38,7 @@ class VectorUnit {
   void mask_logic(uint32_t insn, fm_commit_t &commit);
   void scalar_move(uint32_t insn, fm_commit_t &commit);
   void custom(uint32_t insn, fm_commit_t &commit);
+  void fp_reduction(uint32_t insn, fm_commit_t &commit);
 
   void require(bool condition) const;
   void require_aligned(unsigned reg, unsigned group) const;

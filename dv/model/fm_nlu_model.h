@@ -10,6 +10,11 @@ enum : unsigned {
   FM_NLU_VRSQRT = 0x12,
   FM_NLU_VRSQRTMUL = 0x13,
   FM_NLU_VGELU = 0x14,
+  FM_NLU_VFEXP = 0x30,
+  FM_NLU_VFRECMUL = 0x31,
+  FM_NLU_VFRSQRT = 0x32,
+  FM_NLU_VFRSQRTMUL = 0x33,
+  FM_NLU_VFGELU = 0x34,
 };
 
 extern "C" {
