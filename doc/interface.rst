@@ -1504,6 +1504,332 @@ Accuracy
 
 The worst ``vexp.vx`` error comes from the Pade approximant itself, which is 1.4e-4 low in relative terms near r = ln 2. The worst softmax error is in the one-dominant-element rows. When the 255 small elements are equal (6.25 below the maximum, for example), each exponential is rounded to 63 instead of 63.26, and the 255 equal rounding errors add up in the sum, so p_max comes out as 0.67102 instead of 0.67012. The softmax and inverse square root bounds hold with a margin of more than 8. For GELU, the seven given segments leave a minimax error of 0.0239 against the bound of 0.03, and rounding the coefficients adds about 1e-4.
 
+Floating-point instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five floating-point NLU instructions apply the methods above to FP32 elements. A front end in stage 1 unpacks the FP32 operands and brings them to the fixed-point operands of the steps above, the tables and multipliers are shared with the Q7.8 instructions, and a back end in stage 8 rounds the exact integer result once to BF16. The result is returned as an FP32 value whose low 16 bits are zero, so it feeds any floating-point instruction directly, and its upper half is the BF16 code. The NLU has no FP8 result, because the error bounds cannot hold at FP8 precision. Software converts the BF16 result with ``vfcvt.v`` where it needs FP8.
+
+These instructions use the encoding and the SEW rule of the other floating-point instructions (SEW 32, funct3 100 for ``.vx``, funct3 010 with a zero vs1 field for the unary forms). The scalar is the FP32 bit pattern in all 32 bits of ``x[rs1]``. The model computes them in ``fm_nlu_op`` with funct6 0x30 to 0x34, and ``fm_nlu_sew`` returns 32 for them.
+
+.. list-table:: Floating-point NLU instructions
+   :header-rows: 1
+
+   * - funct6
+     - Instruction
+     - vs2 element
+     - Scalar
+     - Result element
+   * - 110000
+     - ``vfexp.vx vd, vs2, rs1``
+     - x, FP32
+     - max, FP32
+     - exp(x - max)
+   * - 110001
+     - ``vfrecmul.vx vd, vs2, rs1``
+     - v, FP32
+     - sum, FP32
+     - v x (1 / sum)
+   * - 110010
+     - ``vfrsqrt.v vd, vs2``
+     - v, FP32
+     - none
+     - 1 / sqrt(v)
+   * - 110011
+     - ``vfrsqrtmul.vx vd, vs2, rs1``
+     - x, FP32
+     - var, FP32
+     - x x (1 / sqrt(var))
+   * - 110100
+     - ``vfgelu.v vd, vs2``
+     - x, FP32
+     - none
+     - GELU(x)
+
+A softmax row of FP32 values takes its maximum with ``vfredmax.vs``, forms the exponentials with ``vfexp.vx``, adds them with ``vfredsum.vs`` and scales them with ``vfrecmul.vx``. LayerNorm computes the variance of the centred row with the floating-point arithmetic instructions, adds its epsilon, and normalizes with ``vfrsqrtmul.vx``.
+
+Unpacking and rounding
+^^^^^^^^^^^^^^^^^^^^^^
+
+An FP32 operand v is unpacked into its sign ``s = v[31]``, its biased exponent ``E = v[30:23]``, its fraction ``f = v[22:0]`` and its 24-bit significand ``M = {1, f}``. A finite nonzero v equals ``M x 2^(E-150)``. An operand with E = 0 (zero or subnormal) is zero of its sign and has M = 0. E = 255 is an infinity (f = 0) or a NaN (f != 0), and these go to the special results below. Where an operand enters the 16x16 product multiplier, its upper 16 significand bits ``m16 = M >> 8`` (UQ1.15) are used, and the lower 8 bits are dropped.
+
+The steps of each instruction end in an unsigned magnitude ``mag`` of at most 32 bits, a sign ``s`` and a signed scale ``sc``, so that the exact value is ``(-1)^s x mag x 2^sc``. The back end rounds this value to BF16 as follows.
+
+.. list-table:: BF16 rounding
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``mag == 0``, the result is zero of sign s. Otherwise ``p = lod(mag)``
+     - p in [0, 31]
+   * - 2
+     - If ``p <= 7``, ``m = mag << (7 - p)``. Otherwise ``m = mag >> (p - 7)``, and m is incremented if the dropped bits ``mag mod 2^(p-7)`` exceed ``2^(p-8)``, or equal it and m is odd
+     - m in [128, 256]
+   * - 3
+     - If ``m == 256``, then ``m = 128`` and ``p = p + 1``
+     - m in [128, 255]
+   * - 4
+     - ``e = p + sc + 127``. If ``e >= 255``, the result is infinity of sign s. If ``e <= 0``, the result is zero of sign s. Otherwise the result is ``{s, e[7:0], m[6:0], 16'h0000}``
+     - FP32 bit pattern
+
+This is round to nearest with ties to even. Because step 4 uses the exponent after rounding, tininess is judged after rounding, and a value that rounds up to 2^-126 is kept. The result is never a subnormal, and an infinity is 0x7F800000 or 0xFF800000.
+
+Exponential
+^^^^^^^^^^^
+
+``vfexp.vx`` forms d = x - max in Q7.8 and then runs the steps of ``vexp.vx`` on it. The difference is taken as an FP32 adder takes it. Both significands are aligned to the larger exponent, but never to an exponent below 134, so operands below 256 keep 16 fraction bits and the difference is rounded once to Q7.8. Two large and close operands still give their small difference (1000.0 and 1000.5 give d = -0.5). A saturated d always gives an infinity or zero, because exp(d) leaves the FP32 range at d = 88.72 and d = -87.34.
+
+.. list-table:: vfexp.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``W = max(Ex, Emax, 134)``
+     - 8 bits
+   * - 2
+     - ``A = Mx >> (W - Ex)`` and ``B = Mmax >> (W - Emax)``, each 0 when its shift is 24 or more
+     - unsigned 24 bits, units of 2^(W-150)
+   * - 3
+     - ``D = (sx ? -A : A) - (smax ? -B : B)``
+     - signed 26 bits
+   * - 4
+     - If ``W <= 141``, ``d = (D + 2^(141-W)) >>> (142 - W)``. If ``W >= 142``, ``d = D x 2^(W-142)``, so any nonzero D saturates for W >= 158. Then d is saturated to [-32768, 32767]
+     - Q7.8, shift 1 to 8
+   * - 5
+     - Steps 2 to 8 of ``vexp.vx`` on d, giving k and ``e = (n >> 5) * rec``
+     - k signed, e unsigned 32 bits
+   * - 6
+     - BF16 rounding of ``mag = e``, ``s = 0``, ``sc = k - 30``
+     - BF16
+
+For example, x = max gives d = 0 and e = 0x3FFF_C000, which rounds to 1.0 (0x3F80_0000), so the largest element of a softmax row always gets exactly 1.0. x - max = -1.0 gives d = 0xFF00 and 0x3EBC_0000 (0.3672 for 0.3679). Every d from 22713 codes (88.72) up gives infinity, and every d below -22358 codes (-87.34) gives zero.
+
+Reciprocal multiply
+^^^^^^^^^^^^^^^^^^^
+
+``vfrecmul.vx`` takes the exponent of the sum as the scale and the reciprocal table for its significand. The table index and position are the fraction bits of the sum, so no leading-one search is needed.
+
+.. list-table:: vfrecmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``index = fsum[22:17]``, ``t = fsum[16:1]``, ``rec`` from the reciprocal table
+     - UQ0.16, about 2^39 / Msum
+   * - 2
+     - ``mag = m16v * rec``
+     - unsigned 32 bits
+   * - 3
+     - BF16 rounding of mag, ``s = sv ^ ssum``, ``sc = Ev - Esum - 31``
+     - BF16
+
+A sum of 256.0 and v = 1.0 give 2^-8 (0x3B80_0000), and v = sum gives 1.0, because 0xFFFE x 0x8000 rounds up to the next power of two.
+
+Inverse square root
+^^^^^^^^^^^^^^^^^^^
+
+``vfrsqrt.v`` takes the leading one from the exponent. When the unbiased exponent ``E - 127`` is odd, the significand is taken in [2, 4) with the upper half of the table, so that the remaining power of two has an even exponent and its square root is a shift of the result exponent.
+
+.. list-table:: vfrsqrt.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``q = ~E[0]`` (1 when E - 127 is odd)
+     - 1 bit
+   * - 2
+     - ``index = {q, f[22:18]}``, ``t = f[17:2]``, ``rs`` from the inverse square root table
+     - UQ0.16
+   * - 3
+     - BF16 rounding of ``mag = rs``, ``s = 0``, ``sc = -16 - ((E - 127) >>> 1)``
+     - BF16
+
+The result exponent stays within [-64, 63], so a finite positive v never overflows or underflows. v = 1.0, 4.0 and 0.25 give exactly 1.0, 0.5 and 2.0, and v = 2.0 gives 0x3F35_0000 (0.7070 for 0.7071).
+
+LayerNorm multiply
+^^^^^^^^^^^^^^^^^^
+
+``vfrsqrtmul.vx`` computes ``rs`` from var as steps 1 and 2 of ``vfrsqrt.v`` and multiplies it by the element.
+
+.. list-table:: vfrsqrtmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``q`` and ``rs`` from var as in ``vfrsqrt.v``
+     - UQ0.16
+   * - 2
+     - ``mag = m16x * rs``
+     - unsigned 32 bits
+   * - 3
+     - BF16 rounding of mag, ``s = sx``, ``sc = Ex - 158 - ((Evar - 127) >>> 1)``
+     - BF16
+
+For example, x = 1.0 with var = 4.0 gives 0.5 (0x3F00_0000), and x = -2.0 with var = 0.5 gives 0xC035_0000 (-2.828).
+
+GELU
+^^^^
+
+``vfgelu.v`` brings x to Q2.13 by rounding toward minus infinity, picks the segment with the doubled Q3.12 breakpoints, and evaluates the segments 1 to 5 of ``vgelu.v``. Above 3 the result is x itself and below -3 it is zero, which is within 0.0041 of GELU there. Because the rounding is monotonic and every doubled breakpoint is a Q2.13 code, the segment of xq is the segment of x. The breakpoint -2.1 is -17204 / 8192 = -2.10010, as in ``vgelu.v``.
+
+The sign of each line is known before the multiply. Lines 1 to 3 are negative over their whole segment and line 5 is positive. Line 4 is negative up to xq = 137 (x = 0.0167) and positive from 138 on. The negative lines are evaluated with negated slope and intercept, so the multiply-add gives the magnitude, which is never zero.
+
+.. list-table:: vfgelu.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``E >= 139`` (``|x| >= 4``), ``xq`` is 32767 for sx = 0 and -32768 for sx = 1. Otherwise ``T = M >> (137 - E)`` (0 when the shift is 24 or more), ``st`` = 1 if any bit shifted out of M is set, and ``xq = sx ? -(T + st) : T``
+     - Q2.13, signed 16 bits
+   * - 2
+     - ``j`` = number of ``2 * NLU_GELU_BREAK[i] <= xq``
+     - 0 to 6
+   * - 3
+     - If ``j == 0``, the result is +0. If ``j == 6``, the result is the BF16 rounding of ``mag = M``, ``s = 0``, ``sc = E - 150``
+     - BF16
+   * - 4
+     - ``neg = (j <= 3) || (j == 4 && xq <= 137)``. ``g = neg ? -1 : 1``
+     - 1 bit
+   * - 5
+     - ``mag = (g * NLU_GELU_SLOPE[j]) * xq + 2 * g * NLU_GELU_INTERCEPT[j]``
+     - unsigned 29 bits, Q4.27
+   * - 6
+     - BF16 rounding of mag, ``s = neg``, ``sc = -27``
+     - BF16
+
+For example, x = 0 and every subnormal give 0xBC3E_0000 (-0.01160), x = 1.0 gives 0x3F5D_0000 (0.8633), x = -3.0 gives 0xBA01_0000 (-0.000492), the next FP32 value below -3.0 gives +0, and x = 3.0 gives 0x4040_0000. An x at or above 0x7F7F_8000 rounds to +inf.
+
+Floating-point special results
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rows below are checked in order, and the first that matches gives the result. An operand with E = 0 counts as zero. The cases follow IEEE arithmetic for the operation in the table of instructions, where 0 x inf is invalid, 1 / +-0 and 1 / sqrt(+-0) are infinities of the sign of the zero, and sqrt of a negative value is invalid. Every NaN is the canonical 0x7FC0_0000.
+
+.. list-table:: Floating-point special results
+   :header-rows: 1
+
+   * - Instruction
+     - Case
+     - Result
+   * - every instruction
+     - vs2 element or scalar is a NaN (the scalar only for ``.vx``)
+     - NaN
+   * - ``vfexp.vx``
+     - x and max are infinities of the same sign (inf - inf)
+     - NaN
+   * - ``vfexp.vx``
+     - x = +inf, or max = -inf
+     - +inf
+   * - ``vfexp.vx``
+     - x = -inf, or max = +inf
+     - +0
+   * - ``vfrecmul.vx``
+     - v is zero and sum is zero, or v and sum are infinities
+     - NaN
+   * - ``vfrecmul.vx``
+     - sum is zero, or v is an infinity
+     - infinity of sign sv ^ ssum
+   * - ``vfrecmul.vx``
+     - sum is an infinity, or v is zero
+     - zero of sign sv ^ ssum
+   * - ``vfrsqrt.v``
+     - v = +0 or v = -0
+     - +inf or -inf
+   * - ``vfrsqrt.v``
+     - sv = 1 (negative v, including -inf)
+     - NaN
+   * - ``vfrsqrt.v``
+     - v = +inf
+     - +0
+   * - ``vfrsqrtmul.vx``
+     - var is negative and not zero (including -inf)
+     - NaN
+   * - ``vfrsqrtmul.vx``
+     - x is zero and var is zero, or x is an infinity and var = +inf
+     - NaN
+   * - ``vfrsqrtmul.vx``
+     - var is zero, or x is an infinity
+     - infinity of sign sx ^ svar
+   * - ``vfrsqrtmul.vx``
+     - var = +inf, or x is zero
+     - zero of sign sx
+   * - ``vfgelu.v``
+     - x = +inf
+     - +inf
+   * - ``vfgelu.v``
+     - x = -inf
+     - +0
+
+Every other case runs the steps, and the BF16 rounding gives an infinity or a zero when the result leaves the BF16 range. ``vfrecmul.vx`` and ``vfrsqrtmul.vx`` overflow to an infinity of the result's sign, or flush to zero of that sign, in step 4 of the rounding. A zero variance gives infinities and, for a zero element, NaN, so LayerNorm must add its epsilon before ``vfrsqrtmul.vx``. This differs from ``vrsqrtmul.vx``, which saturates.
+
+Floating-point stages
+^^^^^^^^^^^^^^^^^^^^^
+
+The floating-point instructions use the stages of the Q7.8 instructions, with the front end in stage 1 and the BF16 rounding in stage 8. The special results are decided in stage 1 and carried to stage 8, except overflow and underflow, which the rounding finds.
+
+.. list-table:: Suggested floating-point stages
+   :header-rows: 1
+
+   * - Stage
+     - ``vfexp.vx``
+     - ``vfrecmul.vx``, ``vfrsqrt.v``, ``vfrsqrtmul.vx``
+     - ``vfgelu.v``
+   * - 1
+     - unpack, W, align, ``D`` with the rounding constant (one 26-bit add)
+     - unpack, table index and position, m16, sc
+     - unpack, xq with its increment, segment, sign
+   * - 2
+     - shift and saturate d, ``y = d * LOG2E``
+     - carry
+     - carry
+   * - 3 to 6
+     - as ``vexp.vx``
+     - table read in 5, interpolation in 6
+     - carry, signed coefficients in 6
+   * - 7
+     - ``(n >> 5) * rec``, ``sc + 127``
+     - ``m16 * rec`` or ``m16 * rs``, ``sc + 127``
+     - ``mag`` by the multiply-add
+   * - 8
+     - BF16 rounding, special results
+     - BF16 rounding, special results
+     - BF16 rounding, special results
+
+The rounding in stage 8 is a 32-bit leading-one search, a normalizing shift, an 8-bit increment and a select between e and e + 1, because the exponent sum ``sc + 127`` was formed in stage 7. A ``vfrsqrt.v`` element passes ``rs`` to stage 8 without a multiply.
+
+Floating-point accuracy
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``make test-nlu-accuracy`` checks the BF16 results against float64 NumPy and ``scipy.special.erf``, over every BF16 input code in range and a dense FP32 set. The bounds are those of the requirements.
+
+.. list-table:: Floating-point accuracy bounds
+   :header-rows: 1
+
+   * - Check
+     - Measure
+     - Bound
+   * - ``vfgelu.v``
+     - absolute, x in [-8, 8]
+     - 0.03
+   * - softmax (``vfexp.vx``, ``vfredsum.vs``, ``vfrecmul.vx``)
+     - absolute per probability
+     - 2^-7
+   * - ``vfrsqrt.v``
+     - relative, every positive normal v
+     - 2^-7
+
+One BF16 rounding costs up to 2^-8 in relative terms, which is half the inverse square root bound. GELU is the tightest. In segment 5 the line is up to 0.0207 off and the BF16 spacing between 2 and 4 is 2^-6, so the error there can reach 0.0207 + 2^-7 = 0.0285. The exponential adds the Q7.8 rounding of d (up to 2^-9 in the argument) to its BF16 rounding.
+
 
 Table contents
 ~~~~~~~~~~~~~~
