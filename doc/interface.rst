@@ -1690,7 +1690,7 @@ The sign of each line is known before the multiply. Lines 1 to 3 are negative ov
      - Operation
      - Result
    * - 1
-     - If ``E >= 139`` (``|x| >= 4``), ``xq`` is 32767 for sx = 0 and -32768 for sx = 1. Otherwise ``T = M >> (137 - E)`` (0 when the shift is 24 or more), ``st`` = 1 if any bit shifted out of M is set, and ``xq = sx ? -(T + st) : T``
+     - If ``E >= 129`` (``|x| >= 4``), ``xq`` is 32767 for sx = 0 and -32768 for sx = 1. Otherwise ``T = M >> (137 - E)`` (0 when the shift is 24 or more), ``st`` = 1 if any bit shifted out of M is set, and ``xq = sx ? -(T + st) : T``
      - Q2.13, signed 16 bits
    * - 2
      - ``j`` = number of ``2 * NLU_GELU_BREAK[i] <= xq``
