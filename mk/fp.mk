@@ -7,7 +7,7 @@ TEST_TARGETS += test-fp-model
 
 .PHONY: test-fp-model
 
-$(FP_LIB): $(FP_SOURCES) dv/model/fm_fp_model.h
+$(FP_LIB): $(FP_SOURCES) dv/model/fm_fp_model.h mk/fp.mk
 	@mkdir -p $(FP_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Werror -fPIC -shared -Idv/model -o $@ $(FP_SOURCES)
 

@@ -5,14 +5,14 @@ CXX ?= g++
 
 NLU_BUILD := $(BUILD)/numerics
 NLU_LIB := $(NLU_BUILD)/libfm_nlu.so
-NLU_SOURCES := dv/model/fm_nlu_model.cpp dv/scripts/nlu_batch.cpp
-NLU_HEADERS := dv/model/fm_nlu_model.h dv/model/fm_nlu_tables.h
+NLU_SOURCES := dv/model/fm_nlu_model.cpp dv/model/fm_fp_model.cpp dv/scripts/nlu_batch.cpp
+NLU_HEADERS := dv/model/fm_nlu_model.h dv/model/fm_nlu_tables.h dv/model/fm_fp_model.h
 
 TEST_TARGETS += test-nlu-accuracy
 
 .PHONY: test-nlu-accuracy nlu-tables
 
-$(NLU_LIB): $(NLU_SOURCES) $(NLU_HEADERS)
+$(NLU_LIB): $(NLU_SOURCES) $(NLU_HEADERS) mk/nlu.mk
 	@mkdir -p $(NLU_BUILD)
 	$(CXX) -std=c++17 -O2 -Wall -Wextra -Werror -fPIC -shared -Idv/model -o $@ $(NLU_SOURCES)
 

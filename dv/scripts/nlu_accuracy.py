@@ -14,7 +14,12 @@ except ImportError as error:
     sys.exit(2)
 
 VEXP, VRECMUL, VRSQRT, VRSQRTMUL, VGELU = 0x10, 0x11, 0x12, 0x13, 0x14
+VFEXP, VFRECMUL, VFRSQRT, VFRSQRTMUL, VFGELU = 0x30, 0x31, 0x32, 0x33, 0x34
+VFREDSUM, VFREDMAX = 0x2C, 0x2D
 ROW = 256
+# A floating-point softmax row is reduced in strips of VLMAX at LMUL 8 (64
+# elements on four lanes, 32 on two), each strip taking the running sum as vs1[0]
+BUILD_LANES = (4, 2)
 
 BOUND_GELU = 0.03
 BOUND_SOFTMAX = 2.0 ** -7
@@ -31,6 +36,10 @@ class Model:
         self.lib.fm_nlu_batch.argtypes = [ctypes.c_uint, pointer, pointer, pointer,
                                           ctypes.c_size_t]
         self.lib.fm_nlu_batch.restype = None
+        flags = np.ctypeslib.ndpointer(dtype=np.uint8, flags="C_CONTIGUOUS")
+        self.lib.fm_fp_reduce.argtypes = [ctypes.c_uint, pointer, flags, ctypes.c_uint,
+                                          ctypes.c_uint, ctypes.c_uint32]
+        self.lib.fm_fp_reduce.restype = ctypes.c_uint32
 
     def run(self, funct6, operand, scalar):
         operand = np.ascontiguousarray(np.asarray(operand, dtype=np.int64) & 0xFFFFFFFF,
@@ -41,6 +50,11 @@ class Model:
         result = np.zeros(operand.shape, dtype=np.uint32)
         self.lib.fm_nlu_batch(funct6, operand, scalar, result, operand.size)
         return result
+
+    def reduce(self, funct6, elements, lanes, scalar):
+        elements = np.ascontiguousarray(elements, dtype=np.uint32)
+        active = np.ones(elements.size, dtype=np.uint8)
+        return self.lib.fm_fp_reduce(funct6, elements, active, elements.size, lanes, scalar)
 
 
 def signed16(values):
@@ -246,6 +260,176 @@ def check_softmax(model, report):
                      f"p = {got:.6f}, exact {exact:.6f}")
 
 
+# Floating-point instructions, BF16 results
+
+def to_words(values):
+    return np.asarray(values, dtype=np.float32).view(np.uint32).astype(np.int64)
+
+
+def to_values(words):
+    single = (np.asarray(words, dtype=np.int64) & 0xFFFFFFFF).astype(np.uint32).view(np.float32)
+    with np.errstate(invalid="ignore"):
+        return single.astype(np.float64)
+
+
+def bf16_inputs(low, high):
+    """FP32 words of every BF16 code whose value lies in [low, high]."""
+    words = np.arange(1 << 16, dtype=np.int64) << 16
+    values = to_values(words)
+    keep = np.isfinite(values) & (values >= low) & (values <= high)
+    return words[keep]
+
+
+def dense_inputs(rng, low, high, count):
+    uniform = rng.uniform(low, high, count)
+    magnitude = 2.0 ** rng.uniform(-30.0, np.log2(max(abs(low), abs(high))), count)
+    signed = np.where(rng.integers(0, 2, count) == 1, magnitude, -magnitude)
+    words = to_words(np.concatenate([uniform, np.clip(signed, low, high)]))
+    zeros = np.array([0x00000000, 0x80000000, 0x00000001, 0x807FFFFF], dtype=np.int64)
+    return np.unique(np.concatenate([words, zeros]))
+
+
+def expect_bf16(report, name, results):
+    low = np.asarray(results, dtype=np.int64) & 0xFFFF
+    report.expect(f"{name} format", bool(np.all(low == 0)),
+                  f"{np.count_nonzero(low)} results with nonzero low half")
+
+
+def check_fp_gelu(model, report):
+    rng = np.random.default_rng(11)
+    for label, words in (("every BF16 code", bf16_inputs(-8.0, 8.0)),
+                         ("dense FP32", dense_inputs(rng, -8.0, 8.0, 1 << 20))):
+        out = model.run(VFGELU, words, 0)
+        x = to_values(words)
+        error = np.abs(to_values(out) - gelu_reference(x))
+        worst = int(np.argmax(error))
+        report.check(f"vfgelu.v {label}", f"absolute, {words.size} inputs in [-8, 8]", error[worst],
+                     BOUND_GELU, f"x = {x[worst]:.6f} (0x{words[worst]:08x})")
+        expect_bf16(report, f"vfgelu.v {label}", out)
+
+
+def check_fp_rsqrt(model, report):
+    rng = np.random.default_rng(12)
+    normal = np.arange(0x0080, 0x7F80, dtype=np.int64) << 16
+    dense = np.unique(rng.integers(0x00800000, 0x7F800000, 1 << 21, dtype=np.int64))
+    for label, words in (("every BF16 code", normal), ("dense FP32", dense)):
+        out = model.run(VFRSQRT, words, 0)
+        v = to_values(words)
+        exact = 1.0 / np.sqrt(v)
+        error = np.abs(to_values(out) - exact) / exact
+        worst = int(np.argmax(error))
+        report.check(f"vfrsqrt.v {label}", f"relative, {words.size} positive normals",
+                     error[worst], BOUND_RSQRT, f"v = {v[worst]:.6e} (0x{words[worst]:08x})")
+        expect_bf16(report, f"vfrsqrt.v {label}", out)
+
+    # x / sqrt(var) with var over the BF16 codes of LayerNorm's range and x dense
+    var = bf16_inputs(2.0 ** -40, 2.0 ** 40)
+    var = var[to_values(var) > 0]
+    x = to_words(rng.uniform(-64.0, 64.0, var.size))
+    out = model.run(VFRSQRTMUL, x, var)
+    exact = to_values(x) / np.sqrt(to_values(var))
+    error = np.abs(to_values(out) - exact) / np.abs(exact)
+    worst = int(np.argmax(error))
+    report.check("vfrsqrtmul.vx", f"relative, {var.size} variances", error[worst], BOUND_RSQRT,
+                 f"x = 0x{x[worst]:08x}, var = 0x{var[worst]:08x}")
+
+
+def fp_softmax_rows():
+    rng = np.random.default_rng(13)
+    rows = []
+    for scale in (0.25, 1.0, 2.0, 4.0, 8.0, 16.0, 64.0):
+        for _ in range(30):
+            rows.append(("random", rng.normal(rng.uniform(-1000, 1000), scale, ROW)))
+    for _ in range(30):
+        rows.append(("random", bf16_round(rng.normal(0.0, 3.0, ROW))))
+    for value in (0.0, 1.0, -128.0, 127.99609375, 5.5, 1000.5, -3.0e30, 1.0e-30):
+        rows.append(("all equal", np.full(ROW, value)))
+    for _ in range(60):
+        top = rng.uniform(-1000.0, 1000.0)
+        row = top - rng.uniform(5.0, 7.0, ROW)
+        row[rng.integers(ROW)] = top
+        rows.append(("one dominant", row))
+    for gap in (6.25, 5.0, 4.0, 100.0):
+        row = np.full(ROW, -gap)
+        row[17] = 0.0
+        rows.append(("one dominant", row))
+    return [(kind, to_words(row)) for kind, row in rows]
+
+
+def bf16_round(values):
+    words = to_words(values)
+    words = (words + 0x7FFF + ((words >> 16) & 1)) & 0xFFFF0000
+    return to_values(words)
+
+
+def fp_softmax(model, words, lanes):
+    strip = lanes * 2 * 8
+    peak = 0x7FC00000
+    for start in range(0, words.size, strip):
+        peak = model.reduce(VFREDMAX, words[start:start + strip], lanes, peak)
+    e = model.run(VFEXP, words, peak)
+    total = 0
+    for start in range(0, words.size, strip):
+        total = model.reduce(VFREDSUM, e[start:start + strip], lanes, total)
+    return model.run(VFRECMUL, e, total)
+
+
+def check_fp_softmax(model, report):
+    worst = {}
+    for kind, words in fp_softmax_rows():
+        x = to_values(words)
+        exact = np.exp(x - x.max())
+        exact /= exact.sum()
+        for lanes in BUILD_LANES:
+            p = to_values(fp_softmax(model, words, lanes))
+            error = np.abs(p - exact)
+            i = int(np.argmax(error))
+            if error[i] >= worst.get(kind, (-1.0,))[0]:
+                worst[kind] = (error[i], p[i], exact[i], lanes)
+    for kind in ("random", "all equal", "one dominant"):
+        error, got, exact, lanes = worst[kind]
+        report.check(f"softmax BF16 {kind}", "absolute per probability", error, BOUND_SOFTMAX,
+                     f"p = {got:.6f}, exact {exact:.6f}, {lanes} lanes")
+
+
+# Special results of the floating-point NLU instructions, as the specification lists them
+FP_SPECIAL_CASES = [
+    (VFEXP, 0x7FC00001, 0x3F800000, 0x7FC00000), (VFEXP, 0x3F800000, 0xFF800001, 0x7FC00000),
+    (VFEXP, 0x7F800000, 0x7F800000, 0x7FC00000), (VFEXP, 0xFF800000, 0xFF800000, 0x7FC00000),
+    (VFEXP, 0x7F800000, 0x3F800000, 0x7F800000), (VFEXP, 0x3F800000, 0xFF800000, 0x7F800000),
+    (VFEXP, 0xFF800000, 0x3F800000, 0x00000000), (VFEXP, 0x3F800000, 0x7F800000, 0x00000000),
+    (VFEXP, 0x40600000, 0x40600000, 0x3F800000), (VFEXP, 0xBF800000, 0x00000000, 0x3EBC0000),
+    (VFRECMUL, 0x00000000, 0x80000000, 0x7FC00000), (VFRECMUL, 0xFF800000, 0x7F800000, 0x7FC00000),
+    (VFRECMUL, 0x3F800000, 0x80000000, 0xFF800000), (VFRECMUL, 0xFF800000, 0x3F800000, 0xFF800000),
+    (VFRECMUL, 0xBF800000, 0xFF800000, 0x00000000), (VFRECMUL, 0x80000000, 0x3F800000, 0x80000000),
+    (VFRECMUL, 0x3F800000, 0x43800000, 0x3B800000), (VFRECMUL, 0x40F00000, 0x40F00000, 0x3F800000),
+    (VFRSQRT, 0x00000000, 0, 0x7F800000), (VFRSQRT, 0x80000001, 0, 0xFF800000),
+    (VFRSQRT, 0xBF800000, 0, 0x7FC00000), (VFRSQRT, 0xFF800000, 0, 0x7FC00000),
+    (VFRSQRT, 0x7F800000, 0, 0x00000000), (VFRSQRT, 0x40000000, 0, 0x3F350000),
+    (VFRSQRTMUL, 0x3F800000, 0xBF800000, 0x7FC00000), (VFRSQRTMUL, 0x00000000, 0x00000000, 0x7FC00000),
+    (VFRSQRTMUL, 0x7F800000, 0x7F800000, 0x7FC00000), (VFRSQRTMUL, 0xBF800000, 0x00000000, 0xFF800000),
+    (VFRSQRTMUL, 0x3F800000, 0x80000000, 0xFF800000), (VFRSQRTMUL, 0xFF800000, 0x3F800000, 0xFF800000),
+    (VFRSQRTMUL, 0xBF800000, 0x7F800000, 0x80000000), (VFRSQRTMUL, 0x80000000, 0x3F800000, 0x80000000),
+    (VFRSQRTMUL, 0xC0000000, 0x3F000000, 0xC0350000),
+    (VFGELU, 0x7F800000, 0, 0x7F800000), (VFGELU, 0xFF800000, 0, 0x00000000),
+    (VFGELU, 0xFFC00000, 0, 0x7FC00000), (VFGELU, 0x00000000, 0, 0xBC3E0000),
+    (VFGELU, 0x80000005, 0, 0xBC3E0000), (VFGELU, 0x3F800000, 0, 0x3F5D0000),
+    (VFGELU, 0xC0400000, 0, 0xBA010000), (VFGELU, 0xC0400001, 0, 0x00000000),
+    (VFGELU, 0x40400000, 0, 0x40400000), (VFGELU, 0x7F7F8000, 0, 0x7F800000),
+]
+
+
+def check_fp_specials(model, report):
+    wrong = []
+    for funct6, operand, scalar, expected in FP_SPECIAL_CASES:
+        got = int(model.run(funct6, [operand], scalar)[0])
+        if got != expected:
+            wrong.append(f"0x{funct6:02x}(0x{operand:08x}, 0x{scalar:08x}) = 0x{got:08x}, "
+                         f"expected 0x{expected:08x}")
+    report.expect("FP special results", not wrong,
+                  f"{len(FP_SPECIAL_CASES)} cases" + ("" if not wrong else ": " + "; ".join(wrong[:4])))
+
+
 def write_rst(path, rows):
     lines = [".. list-table:: Measured worst errors",
              "   :header-rows: 1",
@@ -275,7 +459,7 @@ def main():
     try:
         model = Model(args.lib)
         for step in (check_gelu, check_exp, check_recmul, check_rsqrt, check_rsqrtmul,
-                     check_softmax):
+                     check_softmax, check_fp_specials, check_fp_gelu, check_fp_rsqrt, check_fp_softmax):
             step(model, report)
         if args.rst:
             write_rst(args.rst, report.rows)
