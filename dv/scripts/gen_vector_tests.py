@@ -3,8 +3,8 @@
 
 # The RVV programs carry no expected values, because the suite compares their
 # commit logs against QEMU. The custom-0 programs check themselves against
-# values computed here from the specification, with the NLU element function
-# taken from the C++ NLU model through ctypes.
+# values computed here from the specification, with the NLU and floating-point
+# element functions taken from the C++ model through ctypes.
 
 import argparse
 import ctypes
@@ -227,15 +227,30 @@ class NluModel:
         self.folder = tempfile.TemporaryDirectory()
         library = pathlib.Path(self.folder.name) / "libfm_nlu.so"
         subprocess.run(["g++", "-std=c++17", "-O2", "-shared", "-fPIC", "-I", str(model_dir),
-                        str(model_dir / "fm_nlu_model.cpp"), "-o", str(library)], check=True)
+                        str(model_dir / "fm_nlu_model.cpp"), str(model_dir / "fm_fp_model.cpp"),
+                        "-o", str(library)], check=True)
         self.library = ctypes.CDLL(str(library))
         self.library.fm_nlu_op.restype = ctypes.c_uint32
         self.library.fm_nlu_op.argtypes = [ctypes.c_uint, ctypes.c_uint32, ctypes.c_uint32]
         self.library.fm_nlu_sew.restype = ctypes.c_uint
         self.library.fm_nlu_sew.argtypes = [ctypes.c_uint]
+        self.library.fm_fp_element.restype = ctypes.c_uint32
+        self.library.fm_fp_element.argtypes = [ctypes.c_uint, ctypes.c_uint] + [ctypes.c_uint32] * 3
+        self.library.fm_fp_reduce.restype = ctypes.c_uint32
+        self.library.fm_fp_reduce.argtypes = [ctypes.c_uint, ctypes.POINTER(ctypes.c_uint32),
+                                              ctypes.POINTER(ctypes.c_uint8), ctypes.c_uint,
+                                              ctypes.c_uint, ctypes.c_uint32]
 
     def op(self, funct6, element, scalar):
         return self.library.fm_nlu_op(funct6, element, scalar)
+
+    def fp_element(self, funct6, cvt, a, b, c):
+        return self.library.fm_fp_element(funct6, cvt, a, b, c)
+
+    def fp_reduce(self, funct6, elements, active, lanes, scalar):
+        words = (ctypes.c_uint32 * len(elements))(*elements)
+        flags = (ctypes.c_uint8 * len(active))(*active)
+        return self.library.fm_fp_reduce(funct6, words, flags, len(elements), lanes, scalar)
 
     def sew(self, funct6):
         return self.library.fm_nlu_sew(funct6)
@@ -371,6 +386,107 @@ check_words:
     return body, check, "\n".join(data)
 
 
+# Floating-point custom-0 program: element-wise instructions, conversions,
+# NLU instructions and reductions, with masks, tails and vstart
+
+FP_OPERATIONS = [(0x20, "vv", 0), (0x21, "vx", 0), (0x22, "vv", 0), (0x23, "vx", 0), (0x24, "vv", 0),
+                 (0x25, "vv", 0), (0x26, "vx", 0), (0x27, "vv", 0), (0x28, "vx", 0),
+                 (0x29, "v", 0), (0x29, "v", 1), (0x29, "v", 2), (0x29, "v", 3), (0x29, "v", 4),
+                 (0x29, "v", 5), (0x29, "v", 6), (0x29, "v", 7),
+                 (0x30, "vx", 0), (0x31, "vx", 0), (0x32, "v", 0), (0x33, "vx", 0), (0x34, "v", 0)]
+FP_REDUCTIONS = (0x2C, 0x2D, 0x2E)
+FUNCT3 = {"vv": 0, "vx": 4, "v": 2}
+
+
+def fp_words(rng, count):
+    """FP32 words of ordinary magnitude, with a few zeros, infinities and NaNs."""
+    words = []
+    for _ in range(count):
+        kind = rng.randrange(16)
+        sign = rng.getrandbits(1) << 31
+        if kind == 0:
+            words.append(sign | rng.choice([0, 0x7F800000, 0x7FC00000, 0x00000001]))
+        else:
+            words.append(sign | (rng.randrange(112, 142) << 23) | rng.getrandbits(23))
+    return words
+
+
+def fp_program(rng, nlu, state):
+    lanes = VLENB * 8 // 64
+    body = [fill_registers()]
+    # FP32 values in v8 to v31, so the arithmetic sees ordinary numbers
+    for reg in range(8, 32):
+        for i in range(VLENB // 4):
+            state.set_element(reg, i, 32, fp_words(rng, 1)[0])
+    body.append("  la t0, fp_seed\n  vsetvli t1, zero, e8, m8, ta, ma\n")
+    for group in (8, 16, 24):
+        body.append(f"  vle8.v v{group}, (t0)\n  add t0, t0, t1\n")
+    seed = bytes(state.bytes[8 * VLENB:32 * VLENB])
+    expected = []
+    case = 0
+
+    def check(reg, count):
+        label = f"expected_{case}"
+        words = [state.element(reg, i, 32) for i in range(count * VLENB // 4)]
+        expected.append((label, words))
+        body.append(f"  vsetvli t1, zero, e32, m{count}, ta, ma\n"
+                    f"  la a0, {label}\n  li a1, {len(words)}\n  li a2, {case}\n"
+                    f"  la a3, result\n  vse32.v v{reg}, (a3)\n  call check_words\n")
+
+    for funct6, form, cvt in FP_OPERATIONS:
+        for lmul in (1, 2, 4) if funct6 != 0x29 else (1, 2):
+            for masked in (False, True):
+                vstart = 3 if lmul == 2 and masked else 0
+                case += 1
+                vl = VLENB * 8 * lmul // 32 - rng.randrange(0, 4)
+                scalar = fp_words(rng, 1)[0] if funct6 not in (0x26, 0x27, 0x28) else rng.getrandbits(32)
+                body.append(f"\n  # case {case}\n")
+                body.append(configure(32, lmul, VLENB * 8 * lmul // 32 - vl))
+                if vstart:
+                    body.append(f"  csrwi vstart, {vstart}\n")
+                source = {"vv": 24, "vx": 11, "v": cvt}[form]
+                if form == "vx":
+                    body.append(f"  li a1, 0x{scalar:08x}\n")
+                body.append(f"  fm_custom 0x{funct6:02x}, {FUNCT3[form]}, 8, {source}, 16, {0 if masked else 1}\n")
+                for i in range(vstart, vl):
+                    if masked and not state.mask(i):
+                        continue
+                    a = state.element(16, i, 32)
+                    b = state.element(24, i, 32) if form == "vv" else (scalar if form == "vx" else 0)
+                    if funct6 >= 0x30:
+                        value = nlu.op(funct6, a, b)
+                    else:
+                        value = nlu.fp_element(funct6, cvt, a, b, state.element(8, i, 32))
+                    state.set_element(8, i, 32, value)
+                check(8, lmul)
+
+    for funct6 in FP_REDUCTIONS:
+        for lmul in LMULS:
+            for masked in (False, True):
+                for vstart in (0, 5) if lmul == 2 else (0,):
+                    case += 1
+                    vl = VLENB * 8 * lmul // 32 - rng.randrange(0, 4)
+                    body.append(f"\n  # case {case}\n")
+                    body.append(configure(32, lmul, VLENB * 8 * lmul // 32 - vl))
+                    if vstart:
+                        body.append(f"  csrwi vstart, {vstart}\n")
+                    body.append(f"  fm_custom 0x{funct6:02x}, 0, 8, 24, 16, {0 if masked else 1}\n")
+                    elements = [state.element(16, i, 32) for i in range(vl)]
+                    active = [1 if i >= vstart and (not masked or state.mask(i)) else 0 for i in range(vl)]
+                    state.set_element(8, 0, 32, nlu.fp_reduce(funct6, elements, active, lanes,
+                                                              state.element(24, 0, 32)))
+                    check(8, 1)
+
+    data = ["  .data", "  .align 6", "result:", f"  .skip {8 * VLENB}", "  .align 6", "fp_seed:"]
+    for offset in range(0, len(seed), 16):
+        data.append("  .byte " + ", ".join(f"0x{b:02x}" for b in seed[offset:offset + 16]))
+    for label, words in expected:
+        data.append(f"{label}:")
+        for start in range(0, len(words), 8):
+            data.append("  .word " + ", ".join(f"0x{w:08x}" for w in words[start:start + 8]))
+    return body, "\n".join(data)
+
+
 def write(path, tags, title, body, data):
     text = HEADER.format(tags=tags, title=title)
     text += "".join(body) + FOOTER + data + "\n"
@@ -420,6 +536,12 @@ def main():
         body, check, data = custom_program(rng, nlu, state, operations, title)
         body.insert(0, "  csrr t0, vlenb\n  fm_check t0, 32, 1000\n")
         write(output / f"{name}.S", "qemu=none builds=large", title, body, check + rvv_data + "\n" + data)
+
+    title = "Floating-point instructions against the model's element and reduction functions"
+    state = VectorState(seed)
+    body, data = fp_program(rng, nlu, state)
+    body.insert(0, "  csrr t0, vlenb\n  fm_check t0, 32, 1000\n")
+    write(output / "custom_fp.S", "qemu=none builds=large", title, body, check + rvv_data + "\n" + data)
 
 
 if __name__ == "__main__":
