@@ -813,11 +813,9 @@ void VectorUnit::fp_reduction(uint32_t insn, fm_commit_t &commit) {
   const bool vm = field(insn, 25, 25);
   const unsigned funct6 = field(insn, 31, 26);
 
-  // Unlike the integer reductions, these take a nonzero vstart, and the
-  // elements below it are inactive. With vstart >= vl nothing is written.
+  require(hart_.vstart == 0);
   require_aligned(vs2, lmul());
-  if (hart_.vstart >= hart_.vl) {
-    hart_.vstart = 0;
+  if (hart_.vl == 0) {
     record(vd, 1, commit);
     return;
   }
@@ -826,13 +824,12 @@ void VectorUnit::fp_reduction(uint32_t insn, fm_commit_t &commit) {
   std::vector<uint8_t> enabled(hart_.vl);
   for (uint32_t i = 0; i < hart_.vl; ++i) {
     elements[i] = element(vs2, i, 32);
-    enabled[i] = i >= hart_.vstart && active(i, vm) ? 1 : 0;
+    enabled[i] = active(i, vm) ? 1 : 0;
   }
   const unsigned lanes = vlenb_ * 8 / 64;
   const uint32_t result =
       fm_fp_reduce(funct6, elements.data(), enabled.data(), hart_.vl, lanes, element(vs1, 0, 32));
   set_element(vd, 0, 32, result);
-  hart_.vstart = 0;
   record(vd, 1, commit);
 }
 
