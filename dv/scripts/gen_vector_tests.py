@@ -463,7 +463,8 @@ def fp_program(rng, nlu, state):
     for funct6 in FP_REDUCTIONS:
         for lmul in LMULS:
             for masked in (False, True):
-                for vstart in (0, 5) if lmul == 2 else (0,):
+                # A reduction at a nonzero vstart is illegal, which the core tests check
+                for vstart in (0,):
                     case += 1
                     vl = VLENB * 8 * lmul // 32 - rng.randrange(0, 4)
                     body.append(f"\n  # case {case}\n")

@@ -1643,8 +1643,7 @@ main:
   vsetvli t1, zero, e32, m2, ta, ma
   addi t1, t1, -1
   vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
-  fm_custom 0x2c, 0, 8, 24, 16, 1
+  fm_custom 0x2c, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_120
   li a1, 8
@@ -1654,10 +1653,10 @@ main:
   call check_words
 
   # case 121
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m2, ta, ma
-  fm_custom 0x2c, 0, 8, 24, 16, 0
+  vsetvli t1, t1, e32, m4, ta, ma
+  fm_custom 0x2c, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_121
   li a1, 8
@@ -1667,10 +1666,9 @@ main:
   call check_words
 
   # case 122
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -3
-  vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
+  vsetvli t1, t1, e32, m4, ta, ma
   fm_custom 0x2c, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_122
@@ -1681,9 +1679,9 @@ main:
   call check_words
 
   # case 123
-  vsetvli t1, zero, e32, m4, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m4, ta, ma
+  vsetvli t1, t1, e32, m8, ta, ma
   fm_custom 0x2c, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_123
@@ -1694,9 +1692,9 @@ main:
   call check_words
 
   # case 124
-  vsetvli t1, zero, e32, m4, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -3
-  vsetvli t1, t1, e32, m4, ta, ma
+  vsetvli t1, t1, e32, m8, ta, ma
   fm_custom 0x2c, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_124
@@ -1707,10 +1705,10 @@ main:
   call check_words
 
   # case 125
-  vsetvli t1, zero, e32, m8, ta, ma
+  vsetvli t1, zero, e32, m1, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2c, 0, 8, 24, 16, 1
+  vsetvli t1, t1, e32, m1, ta, ma
+  fm_custom 0x2d, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_125
   li a1, 8
@@ -1720,10 +1718,10 @@ main:
   call check_words
 
   # case 126
-  vsetvli t1, zero, e32, m8, ta, ma
+  vsetvli t1, zero, e32, m1, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2c, 0, 8, 24, 16, 0
+  vsetvli t1, t1, e32, m1, ta, ma
+  fm_custom 0x2d, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_126
   li a1, 8
@@ -1733,9 +1731,9 @@ main:
   call check_words
 
   # case 127
-  vsetvli t1, zero, e32, m1, ta, ma
+  vsetvli t1, zero, e32, m2, ta, ma
   addi t1, t1, -3
-  vsetvli t1, t1, e32, m1, ta, ma
+  vsetvli t1, t1, e32, m2, ta, ma
   fm_custom 0x2d, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_127
@@ -1746,9 +1744,9 @@ main:
   call check_words
 
   # case 128
-  vsetvli t1, zero, e32, m1, ta, ma
+  vsetvli t1, zero, e32, m2, ta, ma
   addi t1, t1, -2
-  vsetvli t1, t1, e32, m1, ta, ma
+  vsetvli t1, t1, e32, m2, ta, ma
   fm_custom 0x2d, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_128
@@ -1759,9 +1757,9 @@ main:
   call check_words
 
   # case 129
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m2, ta, ma
+  vsetvli t1, t1, e32, m4, ta, ma
   fm_custom 0x2d, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_129
@@ -1772,11 +1770,10 @@ main:
   call check_words
 
   # case 130
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -3
-  vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
-  fm_custom 0x2d, 0, 8, 24, 16, 1
+  vsetvli t1, t1, e32, m4, ta, ma
+  fm_custom 0x2d, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_130
   li a1, 8
@@ -1786,10 +1783,10 @@ main:
   call check_words
 
   # case 131
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m2, ta, ma
-  fm_custom 0x2d, 0, 8, 24, 16, 0
+  vsetvli t1, t1, e32, m8, ta, ma
+  fm_custom 0x2d, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_131
   li a1, 8
@@ -1799,10 +1796,9 @@ main:
   call check_words
 
   # case 132
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
+  vsetvli t1, t1, e32, m8, ta, ma
   fm_custom 0x2d, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_132
@@ -1813,10 +1809,10 @@ main:
   call check_words
 
   # case 133
-  vsetvli t1, zero, e32, m4, ta, ma
+  vsetvli t1, zero, e32, m1, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m4, ta, ma
-  fm_custom 0x2d, 0, 8, 24, 16, 1
+  vsetvli t1, t1, e32, m1, ta, ma
+  fm_custom 0x2e, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_133
   li a1, 8
@@ -1826,10 +1822,10 @@ main:
   call check_words
 
   # case 134
-  vsetvli t1, zero, e32, m4, ta, ma
+  vsetvli t1, zero, e32, m1, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m4, ta, ma
-  fm_custom 0x2d, 0, 8, 24, 16, 0
+  vsetvli t1, t1, e32, m1, ta, ma
+  fm_custom 0x2e, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_134
   li a1, 8
@@ -1839,10 +1835,10 @@ main:
   call check_words
 
   # case 135
-  vsetvli t1, zero, e32, m8, ta, ma
+  vsetvli t1, zero, e32, m2, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2d, 0, 8, 24, 16, 1
+  vsetvli t1, t1, e32, m2, ta, ma
+  fm_custom 0x2e, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_135
   li a1, 8
@@ -1852,10 +1848,10 @@ main:
   call check_words
 
   # case 136
-  vsetvli t1, zero, e32, m8, ta, ma
+  vsetvli t1, zero, e32, m2, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2d, 0, 8, 24, 16, 0
+  vsetvli t1, t1, e32, m2, ta, ma
+  fm_custom 0x2e, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_136
   li a1, 8
@@ -1865,9 +1861,9 @@ main:
   call check_words
 
   # case 137
-  vsetvli t1, zero, e32, m1, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m1, ta, ma
+  vsetvli t1, t1, e32, m4, ta, ma
   fm_custom 0x2e, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_137
@@ -1878,9 +1874,9 @@ main:
   call check_words
 
   # case 138
-  vsetvli t1, zero, e32, m1, ta, ma
+  vsetvli t1, zero, e32, m4, ta, ma
   addi t1, t1, -0
-  vsetvli t1, t1, e32, m1, ta, ma
+  vsetvli t1, t1, e32, m4, ta, ma
   fm_custom 0x2e, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_138
@@ -1891,9 +1887,9 @@ main:
   call check_words
 
   # case 139
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -3
-  vsetvli t1, t1, e32, m2, ta, ma
+  vsetvli t1, t1, e32, m8, ta, ma
   fm_custom 0x2e, 0, 8, 24, 16, 1
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_139
@@ -1904,94 +1900,14 @@ main:
   call check_words
 
   # case 140
-  vsetvli t1, zero, e32, m2, ta, ma
+  vsetvli t1, zero, e32, m8, ta, ma
   addi t1, t1, -1
-  vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
-  fm_custom 0x2e, 0, 8, 24, 16, 1
+  vsetvli t1, t1, e32, m8, ta, ma
+  fm_custom 0x2e, 0, 8, 24, 16, 0
   vsetvli t1, zero, e32, m1, ta, ma
   la a0, expected_140
   li a1, 8
   li a2, 140
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 141
-  vsetvli t1, zero, e32, m2, ta, ma
-  addi t1, t1, -3
-  vsetvli t1, t1, e32, m2, ta, ma
-  fm_custom 0x2e, 0, 8, 24, 16, 0
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_141
-  li a1, 8
-  li a2, 141
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 142
-  vsetvli t1, zero, e32, m2, ta, ma
-  addi t1, t1, -0
-  vsetvli t1, t1, e32, m2, ta, ma
-  csrwi vstart, 5
-  fm_custom 0x2e, 0, 8, 24, 16, 0
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_142
-  li a1, 8
-  li a2, 142
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 143
-  vsetvli t1, zero, e32, m4, ta, ma
-  addi t1, t1, -3
-  vsetvli t1, t1, e32, m4, ta, ma
-  fm_custom 0x2e, 0, 8, 24, 16, 1
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_143
-  li a1, 8
-  li a2, 143
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 144
-  vsetvli t1, zero, e32, m4, ta, ma
-  addi t1, t1, -3
-  vsetvli t1, t1, e32, m4, ta, ma
-  fm_custom 0x2e, 0, 8, 24, 16, 0
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_144
-  li a1, 8
-  li a2, 144
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 145
-  vsetvli t1, zero, e32, m8, ta, ma
-  addi t1, t1, -1
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2e, 0, 8, 24, 16, 1
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_145
-  li a1, 8
-  li a2, 145
-  la a3, result
-  vse32.v v8, (a3)
-  call check_words
-
-  # case 146
-  vsetvli t1, zero, e32, m8, ta, ma
-  addi t1, t1, -1
-  vsetvli t1, t1, e32, m8, ta, ma
-  fm_custom 0x2e, 0, 8, 24, 16, 0
-  vsetvli t1, zero, e32, m1, ta, ma
-  la a0, expected_146
-  li a1, 8
-  li a2, 146
   la a3, result
   vse32.v v8, (a3)
   call check_words
@@ -2504,56 +2420,44 @@ expected_118:
 expected_119:
   .word 0x45fbf67d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_120:
-  .word 0x45dc04fd, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0x4627d630, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_121:
-  .word 0x45d5cd79, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_122:
-  .word 0x462fa52d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_123:
   .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_124:
   .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_125:
-  .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_126:
-  .word 0x7fc00000, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_127:
-  .word 0x45aa0fb5, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_128:
-  .word 0x43ab1505, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_129:
   .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+expected_126:
+  .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+expected_127:
+  .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+expected_128:
+  .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+expected_129:
+  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_130:
   .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_131:
-  .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_132:
-  .word 0x462a4d6d, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_133:
-  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc4006e37, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_134:
-  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc4006e37, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_135:
-  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_136:
-  .word 0x469d48e9, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc573bdcf, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_137:
-  .word 0xc4006e37, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_138:
-  .word 0xc4006e37, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
+  .word 0xc573bdcf, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_139:
   .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
 expected_140:
-  .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_141:
-  .word 0xc4006e37, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_142:
-  .word 0xc573bdcf, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_143:
-  .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_144:
-  .word 0xc573bdcf, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_145:
-  .word 0xc6089d3b, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
-expected_146:
   .word 0xc5d42fbc, 0x00000000, 0x3ffa0000, 0x45aa0000, 0xbcf30000, 0x43ab0000, 0x462a0000, 0x45100000
