@@ -33,6 +33,7 @@ UNITS = {
     "core": (["rtl/core"], "test-core"),
     "icache": (["rtl/icache"], "test-icache"),
     "vector": (["rtl/vector/fm_v"], "test-vector"),
+    "vfpu": (["rtl/vector/fm_vfpu", "rtl/vector/fm_vfadd", "rtl/vector/fm_fp_pkg"], "test-vfpu"),
     "nlu": (["rtl/vector/fm_nlu"], "test-nlu"),
     "tcdm": (["rtl/cluster/fm_tcdm"], "test-tcdm"),
     "dma": (["rtl/cluster/fm_dma"], "test-dma"),
@@ -187,6 +188,17 @@ def write_table(rows):
         writer.writerows(rows)
 
 
+def added_lines(path, since):
+    """Numbers of the lines of path that are new or changed since the given revision."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], cwd=ROOT, text=True,
+                          capture_output=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        numbers.update(range(start, start + count))
+    return numbers
+
+
 def draw(args):
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
@@ -194,8 +206,9 @@ def draw(args):
     for unit in args.units:
         control, data = [], []
         for path in unit_files(unit):
+            fresh = added_lines(path, args.since) if args.since else None
             for number, code in candidate_lines(path, LINE_FILTERS.get(unit)):
-                if (path, str(number)) in taken:
+                if (path, str(number)) in taken or (fresh is not None and number not in fresh):
                     continue
                 key = f"{path}:{number}"
                 (control if CONTROL_WORDS.search(code) else data).append(key)
@@ -425,6 +438,8 @@ def main():
     draw_parser.add_argument("--control", type=int, default=2)
     draw_parser.add_argument("--data", type=int, default=2)
     draw_parser.add_argument("--build", default=BUILD)
+    # Draw only from lines added or changed since this revision
+    draw_parser.add_argument("--since")
     draw_parser.add_argument("units", nargs="+", choices=sorted(UNITS))
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--build", default=BUILD)
