@@ -1,6 +1,7 @@
 # Non-linear unit RTL against the C++ model
 NLU_RTL_BUILD := $(BUILD)/memnlu/nlu
-NLU_RTL_SOURCES := rtl/pkg/fm_pkg.sv rtl/pkg/fm_nlu_tables_pkg.sv rtl/vector/fm_nlu.sv \
+NLU_RTL_SOURCES := rtl/pkg/fm_pkg.sv rtl/pkg/fm_nlu_tables_pkg.sv rtl/vector/fm_nlu_fp_front.sv \
+	rtl/vector/fm_nlu_bf16_round.sv rtl/vector/fm_nlu.sv \
 	dv/tb/nlu/tb_nlu.sv dv/harness/fm_dv_cover_nlu.sv dv/harness/fm_dv_cover_bind.sv
 NLU_RTL_MODEL := dv/model/fm_nlu_model.cpp
 NLU_RTL_SEEDS := 1 2

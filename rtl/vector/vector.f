@@ -7,6 +7,8 @@ fm_valu_element.sv
 fm_valu_ctrl.sv
 fm_vreduce.sv
 fm_vmul.sv
+fm_nlu_fp_front.sv
+fm_nlu_bf16_round.sv
 fm_nlu.sv
 fm_vlane.sv
 fm_vlsu_check.sv
