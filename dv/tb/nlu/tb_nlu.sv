@@ -13,6 +13,57 @@ module tb_nlu;
   localparam int WATCHDOG_CYCLES = 8_000_000;
   localparam int RANDOM_ELEMENTS = 200_000;
   localparam int RSQRT_SWEEP = 1_000_000;
+  localparam int FLOAT_RANDOM = 400_000;
+
+  localparam logic [31:0] F32_ONE = 32'h3F80_0000;
+  localparam logic [31:0] F32_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] F32_INFINITY = 32'h7F80_0000;
+  localparam logic [31:0] F32_MINUS_INFINITY = 32'hFF80_0000;
+  localparam logic [31:0] F32_MINUS_ZERO = 32'h8000_0000;
+
+  localparam nlu_op_e FLOAT_OPS[5] = '{NLU_FEXP, NLU_FRECMUL, NLU_FRSQRT, NLU_FRSQRTMUL, NLU_FGELU};
+  localparam nlu_op_e ALL_OPS[10] = '{
+      NLU_EXP,
+      NLU_RECMUL,
+      NLU_RSQRT,
+      NLU_RSQRTMUL,
+      NLU_GELU,
+      NLU_FEXP,
+      NLU_FRECMUL,
+      NLU_FRSQRT,
+      NLU_FRSQRTMUL,
+      NLU_FGELU
+  };
+
+  // Operand classes of the special results, and values near the steps' edges
+  localparam logic [31:0] FLOAT_CORNERS[26] = '{
+      32'h0000_0000,
+      32'h8000_0000,
+      32'h0000_0001,
+      32'h807F_FFFF,
+      32'h0080_0000,
+      32'h8080_0000,
+      32'h3F80_0000,
+      32'hBF80_0000,
+      32'h7F7F_FFFF,
+      32'hFF7F_FFFF,
+      32'h7F7F_8000,
+      32'h7F80_0000,
+      32'hFF80_0000,
+      32'h7FC0_0000,
+      32'hFFC0_0001,
+      32'h7F80_0001,
+      32'h4040_0000,
+      32'hC040_0000,
+      32'hC040_0001,
+      32'h4080_0000,
+      32'hC080_0000,
+      32'h42C8_0000,
+      32'h447A_2000,
+      32'h447A_0000,
+      32'h42B1_7200,
+      32'hC2AE_AE00
+  };
 
   typedef struct {
     longint due;
@@ -63,7 +114,12 @@ module tb_nlu;
       NLU_RECMUL: return 32'(C0_VRECMUL);
       NLU_RSQRT: return 32'(C0_VRSQRT);
       NLU_RSQRTMUL: return 32'(C0_VRSQRTMUL);
-      default: return 32'(C0_VGELU);
+      NLU_GELU: return 32'(C0_VGELU);
+      NLU_FEXP: return 32'(C0_VFEXP);
+      NLU_FRECMUL: return 32'(C0_VFRECMUL);
+      NLU_FRSQRT: return 32'(C0_VFRSQRT);
+      NLU_FRSQRTMUL: return 32'(C0_VFRSQRTMUL);
+      default: return 32'(C0_VFGELU);
     endcase
   endfunction
 
@@ -291,13 +347,132 @@ module tb_nlu;
     spec_example("recmul v over v", NLU_RECMUL, 32'h4000, 32'h4000, 32'h7FFF);
   endtask
 
+  // Every BF16 code of every floating-point operation, with a few scalars each
+  task automatic sweep_bf16();
+    logic [31:0] maximums[5];
+    logic [31:0] sums[5];
+    logic [31:0] variances[5];
+    maximums = '{32'h0000_0000, 32'h40A0_0000, 32'hC040_0000, 32'h447A_2000, $urandom()};
+    sums = '{F32_ONE, 32'h4040_0000, 32'h4380_0000, 32'h0080_0000, $urandom()};
+    variances = '{32'h4080_0000, 32'h3E99_999A, 32'h1E3C_E508, 32'h7F00_0000, $urandom() >> 1};
+    for (int code = 0; code < 65536; code++) begin
+      logic [31:0] value;
+      value = {16'(code), 16'd0};
+      for (int index = 0; index < 5; index++) begin
+        send(NLU_FEXP, value, maximums[index]);
+        send(NLU_FRECMUL, value, sums[index]);
+        send(NLU_FRSQRTMUL, value, variances[index]);
+      end
+      send(NLU_FRSQRT, value, $urandom());
+      send(NLU_FGELU, value, $urandom());
+    end
+  endtask
+
+  // Random FP32 operands, with x and max often close for vfexp
+  task automatic random_float(int count);
+    for (int index = 0; index < count; index++) begin
+      nlu_op_e op;
+      logic [31:0] operand;
+      logic [31:0] scalar;
+      op = FLOAT_OPS[$urandom_range(4)];
+      operand = $urandom();
+      scalar = $urandom();
+      unique case ($urandom_range(
+          3
+      ))
+        0: scalar = {operand[31:23], scalar[22:0]};
+        1: operand = {operand[31], 8'($urandom_range(110, 140)), operand[22:0]};
+        2: scalar = FLOAT_CORNERS[$urandom_range(25)];
+        default: ;
+      endcase
+      send(op, operand, scalar);
+    end
+  endtask
+
+  // Special results: every pair of corner operands
+  task automatic float_corners();
+    for (int first = 0; first < 26; first++) begin
+      for (int second = 0; second < 26; second++) begin
+        send(NLU_FEXP, FLOAT_CORNERS[first], FLOAT_CORNERS[second]);
+        send(NLU_FRECMUL, FLOAT_CORNERS[first], FLOAT_CORNERS[second]);
+        send(NLU_FRSQRTMUL, FLOAT_CORNERS[first], FLOAT_CORNERS[second]);
+      end
+      send(NLU_FRSQRT, FLOAT_CORNERS[first], 32'h0);
+      send(NLU_FGELU, FLOAT_CORNERS[first], 32'h0);
+    end
+
+    // Softmax with a row maximum, zero variance, and the listed special results
+    spec_example("vfexp of the row maximum", NLU_FEXP, 32'h4120_0000, 32'h4120_0000, F32_ONE);
+    spec_example("vfexp of -1", NLU_FEXP, 32'hBF80_0000, 32'h0, 32'h3EBC_0000);
+    spec_example("vfexp overflow edge", NLU_FEXP, 32'h42B1_7200, 32'h0, F32_INFINITY);
+    spec_example("vfexp smallest normal", NLU_FEXP, 32'hC2AE_AC00, 32'h0, 32'h0080_0000);
+    spec_example("vfexp underflow edge", NLU_FEXP, 32'hC2AE_AE00, 32'h0, 32'h0);
+    spec_example("vfexp inf - inf", NLU_FEXP, F32_INFINITY, F32_INFINITY, F32_NAN);
+    spec_example("vfexp -inf - -inf", NLU_FEXP, F32_MINUS_INFINITY, F32_MINUS_INFINITY, F32_NAN);
+    spec_example("vfexp of +inf", NLU_FEXP, F32_INFINITY, 32'h4120_0000, F32_INFINITY);
+    spec_example("vfexp max -inf", NLU_FEXP, 32'h4120_0000, F32_MINUS_INFINITY, F32_INFINITY);
+    spec_example("vfexp of -inf", NLU_FEXP, F32_MINUS_INFINITY, 32'h4120_0000, 32'h0);
+    spec_example("vfexp max +inf", NLU_FEXP, 32'h4120_0000, F32_INFINITY, 32'h0);
+    spec_example("vfexp NaN max", NLU_FEXP, 32'h0, 32'hFFC0_0001, F32_NAN);
+    spec_example("vfrecmul 1 / 256", NLU_FRECMUL, F32_ONE, 32'h4380_0000, 32'h3B80_0000);
+    spec_example("vfrecmul v / v", NLU_FRECMUL, 32'h4040_0000, 32'h4040_0000, F32_ONE);
+    spec_example("vfrecmul 0 / 0", NLU_FRECMUL, F32_MINUS_ZERO, 32'h0, F32_NAN);
+    spec_example("vfrecmul inf / inf", NLU_FRECMUL, F32_INFINITY, F32_MINUS_INFINITY, F32_NAN);
+    spec_example("vfrecmul by -0", NLU_FRECMUL, F32_ONE, F32_MINUS_ZERO, F32_MINUS_INFINITY);
+    spec_example("vfrecmul by subnormal", NLU_FRECMUL, 32'hBF80_0000, 32'h0000_0001,
+                 F32_MINUS_INFINITY);
+    spec_example("vfrecmul by -inf", NLU_FRECMUL, F32_ONE, F32_MINUS_INFINITY, F32_MINUS_ZERO);
+    spec_example("vfrecmul of -0", NLU_FRECMUL, F32_MINUS_ZERO, F32_ONE, F32_MINUS_ZERO);
+    spec_example("vfrecmul overflow", NLU_FRECMUL, 32'h7F00_0000, 32'h0080_0000, F32_INFINITY);
+    spec_example("vfrecmul underflow", NLU_FRECMUL, 32'h0080_0000, 32'h4000_0000, 32'h0);
+    spec_example("vfrsqrt of 1", NLU_FRSQRT, F32_ONE, 32'h0, F32_ONE);
+    spec_example("vfrsqrt of 4", NLU_FRSQRT, 32'h4080_0000, 32'h0, 32'h3F00_0000);
+    spec_example("vfrsqrt of 0.25", NLU_FRSQRT, 32'h3E80_0000, 32'h0, 32'h4000_0000);
+    spec_example("vfrsqrt of 2", NLU_FRSQRT, 32'h4000_0000, 32'h0, 32'h3F35_0000);
+    spec_example("vfrsqrt of +0", NLU_FRSQRT, 32'h0, 32'h0, F32_INFINITY);
+    spec_example("vfrsqrt of -0", NLU_FRSQRT, F32_MINUS_ZERO, 32'h0, F32_MINUS_INFINITY);
+    spec_example("vfrsqrt of -1", NLU_FRSQRT, 32'hBF80_0000, 32'h0, F32_NAN);
+    spec_example("vfrsqrt of -inf", NLU_FRSQRT, F32_MINUS_INFINITY, 32'h0, F32_NAN);
+    spec_example("vfrsqrt of +inf", NLU_FRSQRT, F32_INFINITY, 32'h0, 32'h0);
+    spec_example("vfrsqrtmul 1 by var 4", NLU_FRSQRTMUL, F32_ONE, 32'h4080_0000, 32'h3F00_0000);
+    spec_example("vfrsqrtmul -2 by var 0.5", NLU_FRSQRTMUL, 32'hC000_0000, 32'h3F00_0000,
+                 32'hC035_0000);
+    spec_example("vfrsqrtmul zero variance", NLU_FRSQRTMUL, 32'hBF80_0000, 32'h0,
+                 F32_MINUS_INFINITY);
+    spec_example("vfrsqrtmul zero by zero variance", NLU_FRSQRTMUL, 32'h0, 32'h0, F32_NAN);
+    spec_example("vfrsqrtmul negative variance", NLU_FRSQRTMUL, F32_ONE, 32'hBF80_0000, F32_NAN);
+    spec_example("vfrsqrtmul inf by inf", NLU_FRSQRTMUL, F32_MINUS_INFINITY, F32_INFINITY, F32_NAN);
+    spec_example("vfrsqrtmul by +inf", NLU_FRSQRTMUL, 32'hBF80_0000, F32_INFINITY, F32_MINUS_ZERO);
+    spec_example("vfrsqrtmul of -inf", NLU_FRSQRTMUL, F32_MINUS_INFINITY, F32_ONE,
+                 F32_MINUS_INFINITY);
+    spec_example("vfgelu of 0", NLU_FGELU, 32'h0, 32'h0, 32'hBC3E_0000);
+    spec_example("vfgelu of a subnormal", NLU_FGELU, 32'h807F_FFFF, 32'h0, 32'hBC3E_0000);
+    spec_example("vfgelu of 1", NLU_FGELU, F32_ONE, 32'h0, 32'h3F5D_0000);
+    spec_example("vfgelu of -3", NLU_FGELU, 32'hC040_0000, 32'h0, 32'hBA01_0000);
+    spec_example("vfgelu below -3", NLU_FGELU, 32'hC040_0001, 32'h0, 32'h0);
+    spec_example("vfgelu of 3", NLU_FGELU, 32'h4040_0000, 32'h0, 32'h4040_0000);
+    spec_example("vfgelu rounds to inf", NLU_FGELU, 32'h7F7F_8000, 32'h0, F32_INFINITY);
+    spec_example("vfgelu of +inf", NLU_FGELU, F32_INFINITY, 32'h0, F32_INFINITY);
+    spec_example("vfgelu of -inf", NLU_FGELU, F32_MINUS_INFINITY, 32'h0, 32'h0);
+    spec_example("vfgelu of NaN", NLU_FGELU, 32'hFF80_0001, 32'h0, F32_NAN);
+
+    // GELU on both sides of each breakpoint, in FP32 steps
+    foreach (NLU_GELU_BREAK[index]) begin
+      shortreal breakpoint;
+      logic [31:0] bits;
+      breakpoint = shortreal'(NLU_GELU_BREAK[index]) / 4096.0;
+      bits = $shortrealtobits(breakpoint);
+      for (int offset = -2; offset <= 2; offset++) send(NLU_FGELU, bits + 32'(offset), 32'h0);
+    end
+  endtask
+
   // Random elements of random operations
   task automatic random_mix(int count);
     for (int index = 0; index < count; index++) begin
       nlu_op_e op;
       logic [31:0] operand;
       logic [31:0] scalar;
-      op = nlu_op_e'($urandom_range(int'(NLU_GELU)));
+      op = ALL_OPS[$urandom_range(9)];
       operand = $urandom();
       scalar = $urandom();
       if ($urandom_range(3) == 0) scalar = scalar >> $urandom_range(31);
@@ -334,6 +509,12 @@ module tb_nlu;
     sweep_16bit();
     drain();
     sweep_rsqrt();
+    drain();
+    float_corners();
+    drain();
+    sweep_bf16();
+    drain();
+    random_float(FLOAT_RANDOM);
     drain();
     bubbles = 1'b1;
     random_mix(RANDOM_ELEMENTS);
