@@ -1810,23 +1810,56 @@ The rounding in stage 8 is a 32-bit leading-one search, a normalizing shift, an 
 Floating-point accuracy
 ^^^^^^^^^^^^^^^^^^^^^^^
 
-``make test-nlu-accuracy`` checks the BF16 results against float64 NumPy and ``scipy.special.erf``, over every BF16 input code in range and a dense FP32 set. The bounds are those of the requirements.
+``make test-nlu-accuracy`` also checks the BF16 results against float64 NumPy and ``scipy.special.erf``, over every BF16 input code in range and a dense FP32 set, and it forms softmax rows from ``vfexp.vx``, an FP32 sum and ``vfrecmul.vx``. The bounds are those of the requirements. The check also fails on any result whose low 16 bits are not zero.
 
-.. list-table:: Floating-point accuracy bounds
+.. list-table:: Measured worst errors, floating-point instructions
    :header-rows: 1
 
    * - Check
      - Measure
      - Bound
-   * - ``vfgelu.v``
-     - absolute, x in [-8, 8]
+     - Worst
+     - At
+   * - ``vfgelu.v`` every BF16 code
+     - absolute, 33282 inputs in [-8, 8]
      - 0.03
-   * - softmax (``vfexp.vx``, ``vfredsum.vs``, ``vfrecmul.vx``)
+     - 2.79e-02
+     - x = 2.140625 (0x40090000)
+   * - ``vfgelu.v`` dense FP32
+     - absolute, 2083434 inputs in [-8, 8]
+     - 0.03
+     - 2.84e-02
+     - x = 2.111928 (0x400729d2)
+   * - ``vfrsqrt.v`` every BF16 code
+     - relative, 32512 positive normals
+     - 2^-7
+     - 3.87e-03
+     - v = 4.665243e-38 (0x017e0000)
+   * - ``vfrsqrt.v`` dense FP32
+     - relative, 2096072 positive normals
+     - 2^-7
+     - 3.90e-03
+     - v = 1.830317e+19 (0x5f7e01ef)
+   * - ``vfrsqrtmul.vx``
+     - relative, 10241 variances
+     - 2^-7
+     - 3.91e-03
+     - x = 0xc2489fe7, var = 0x3b1c0000
+   * - ``softmax`` BF16 random
      - absolute per probability
      - 2^-7
-   * - ``vfrsqrt.v``
-     - relative, every positive normal v
+     - 2.22e-03
+     - p = 0.535156, exact 0.532938, 2 lanes
+   * - ``softmax`` BF16 all equal
+     - absolute per probability
      - 2^-7
+     - 0.00e+00
+     - p = 0.003906, exact 0.003906, 2 lanes
+   * - ``softmax`` BF16 one dominant
+     - absolute per probability
+     - 2^-7
+     - 1.93e-03
+     - p = 0.566406, exact 0.564475, 2 lanes
 
 One BF16 rounding costs up to 2^-8 in relative terms, which is half the inverse square root bound. GELU is the tightest. In segment 5 the line is up to 0.0207 off and the BF16 spacing between 2 and 4 is 2^-6, so the error there can reach 0.0207 + 2^-7 = 0.0285. The exponential adds the Q7.8 rounding of d (up to 2^-9 in the argument) to its BF16 rounding.
 
