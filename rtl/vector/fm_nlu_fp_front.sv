@@ -70,8 +70,8 @@ module fm_nlu_fp_front
   logic [7:0] exp_scalar_shift;
   logic [23:0] exp_operand_aligned;
   logic [23:0] exp_scalar_aligned;
-  logic signed [26:0] exp_operand_signed;
-  logic signed [26:0] exp_scalar_signed;
+  logic signed [26:0] exp_operand_term;
+  logic signed [26:0] exp_scalar_term;
   logic signed [26:0] exp_round;
 
   always_comb begin
@@ -86,8 +86,10 @@ module fm_nlu_fp_front
                                operand.significand >> exp_operand_shift;
   assign exp_scalar_aligned = (exp_scalar_shift >= 8'd24) ? '0 :
                               scalar.significand >> exp_scalar_shift;
-  assign exp_operand_signed = operand.sign ? -27'(exp_operand_aligned) : 27'(exp_operand_aligned);
-  assign exp_scalar_signed = scalar.sign ? -27'(exp_scalar_aligned) : 27'(exp_scalar_aligned);
+
+  // The negations become inversions and carry-ins of one multi-operand sum
+  assign exp_operand_term = operand.sign ? ~27'(exp_operand_aligned) : 27'(exp_operand_aligned);
+  assign exp_scalar_term = scalar.sign ? 27'(exp_scalar_aligned) : ~27'(exp_scalar_aligned);
 
   always_comb begin
     exp_round = '0;
@@ -96,7 +98,8 @@ module fm_nlu_fp_front
     end
   end
 
-  assign o_exp_sum = exp_operand_signed - exp_scalar_signed + exp_round;
+  assign o_exp_sum = exp_operand_term + exp_scalar_term + exp_round +
+                     27'(operand.sign) + 27'(!scalar.sign);
 
   always_comb begin
     if (exp_window < EXP_Q78_EXPONENT) begin
