@@ -1040,7 +1040,11 @@ OP-V.
      - GELU of ``vs2[i]``.
 
 A custom instruction executed with another SEW than its table entry raises
-an illegal-instruction exception.
+an illegal-instruction exception. So does one whose ``funct3`` is not among
+its forms in the table (``vdot4`` and ``vdot4u`` take ``.vv`` and ``.vx``,
+``vrequant``, ``vexp``, ``vrecmul`` and ``vrsqrtmul`` take ``.vx`` only, and
+``vrsqrt`` and ``vgelu`` are unary), a unary one with a nonzero ``vs1``
+field, and an unlisted ``funct6``.
 
 The floating-point custom instructions, ``funct6`` ``100000`` to ``110100``,
 are given in the next section.
@@ -1987,7 +1991,7 @@ This is round to nearest with ties to even. Because step 4 uses the exponent aft
 Exponential
 ^^^^^^^^^^^
 
-``vfexp.vx`` forms d = x - max in Q7.8 and then runs the steps of ``vexp.vx`` on it. The difference is taken as an FP32 adder takes it. Both significands are aligned to the larger exponent, but never to an exponent below 134, so operands below 256 keep 16 fraction bits and the difference is rounded once to Q7.8. Two large and close operands still give their small difference (1000.0 and 1000.5 give d = -0.5). A saturated d always gives an infinity or zero, because exp(d) leaves the FP32 range at d = 88.72 and d = -87.34.
+``vfexp.vx`` forms d = x - max in Q7.8 and then runs the steps of ``vexp.vx`` on it. Both significands are aligned to the larger exponent, but never to an exponent below 134, and cut to units of 2^(W-150), so operands below 256 keep 16 fraction bits. The difference of the two cut values is then rounded half up to Q7.8. Note that the cut comes first, so bits below 2^(W-150) never reach the rounding: max = 0x3B00_1000 (2^-9 + 2^-20) with x = 0 gives d = 0 and the result 1.0 (0x3F80_0000), where rounding the exact difference would give d = -1. Two large and close operands still give their small difference (1000.0 and 1000.5 give d = -0.5). A saturated d always gives an infinity or zero, because exp(d) leaves the FP32 range at d = 88.72 and d = -87.34.
 
 .. list-table:: vfexp.vx steps
    :header-rows: 1
@@ -2270,7 +2274,7 @@ Floating-point accuracy
      - 1.93e-03
      - p = 0.566406, exact 0.564475, 2 lanes
 
-One BF16 rounding costs up to 2^-8 in relative terms, which is half the inverse square root bound. GELU is the tightest. In segment 5 the line is up to 0.0207 off and the BF16 spacing between 2 and 4 is 2^-6, so the error there can reach 0.0207 + 2^-7 = 0.0285. The exponential adds the Q7.8 rounding of d (up to 2^-9 in the argument) to its BF16 rounding.
+One BF16 rounding costs up to 2^-8 in relative terms, which is half the inverse square root bound. GELU is the tightest. In segment 5 the line is up to 0.0207 off and the BF16 spacing between 2 and 4 is 2^-6, so the error there can reach 0.0207 + 2^-7 = 0.0285. The exponential adds the cut and the Q7.8 rounding of d (less than 2^-9 + 2^-16 in the argument) to its BF16 rounding.
 
 
 Table contents
