@@ -404,6 +404,8 @@ module tb_nlu;
     // Softmax with a row maximum, zero variance, and the listed special results
     spec_example("vfexp of the row maximum", NLU_FEXP, 32'h4120_0000, 32'h4120_0000, F32_ONE);
     spec_example("vfexp of -1", NLU_FEXP, 32'hBF80_0000, 32'h0, 32'h3EBC_0000);
+    spec_example("vfexp cuts before it rounds", NLU_FEXP, 32'h0, 32'h3B00_1000, F32_ONE);
+    spec_example("vfexp cut of a large pair", NLU_FEXP, 32'h4380_0040, 32'h4348_0001, 32'h67DE_0000);
     spec_example("vfexp overflow edge", NLU_FEXP, 32'h42B1_7200, 32'h0, F32_INFINITY);
     spec_example("vfexp smallest normal", NLU_FEXP, 32'hC2AE_AC00, 32'h0, 32'h0080_0000);
     spec_example("vfexp underflow edge", NLU_FEXP, 32'hC2AE_AE00, 32'h0, 32'h0);
