@@ -1,10 +1,12 @@
 fm_vector_pkg.sv
+fm_fp_pkg.sv
 fm_vsb.sv
 fm_vbank_arbiter.sv
 fm_vseq.sv
 fm_vpipe.sv
 fm_valu_element.sv
 fm_valu_ctrl.sv
+fm_vfadd.sv
 fm_vreduce.sv
 fm_vmul.sv
 fm_nlu.sv
