@@ -4,6 +4,13 @@ package fm_fp_pkg;
   // Canonical NaN and the magnitude of an infinity
   localparam logic [31:0] FP32_NAN = 32'h7FC0_0000;
   localparam logic [30:0] FP32_INF = 31'h7F80_0000;
+  localparam logic [15:0] BF16_NAN = 16'h7FC0;
+  localparam logic [7:0] E4M3_NAN = 8'h7F;
+  localparam logic [7:0] E5M2_NAN = 8'h7E;
+
+  // Largest finite FP8 magnitudes, 448 and 57344
+  localparam logic [6:0] E4M3_MAX = 7'h7E;
+  localparam logic [6:0] E5M2_MAX = 7'h7B;
 
   localparam int FP32_BIAS = 127;
   localparam int FP32_EMIN = -126;
@@ -39,6 +46,21 @@ package fm_fp_pkg;
     logic             carry;
     logic [SIG_W-1:0] sig;
   } fp_rounded_t;
+
+  // Exact sum of the lane unit before its rounding: a signed window whose
+  // bit 0 weighs 2^exp, and a sticky bit for addend bits below bit 0. A
+  // bypass result skips the rounding.
+  localparam int WINDOW_W = 120;
+  localparam int MAG_W = WINDOW_W - 1;
+
+  typedef struct packed {
+    logic             bypass;
+    logic [31:0]      bypass_value;
+    logic             sign;
+    fp_exp_t          exp;
+    logic [MAG_W-1:0] mag;
+    logic             sticky;
+  } fp_sum_t;
 
   localparam int NORM_W = 128;
   localparam int SHIFT_W = $clog2(NORM_W);
@@ -120,6 +142,20 @@ package fm_fp_pkg;
     if (exp < fp_exp_t'(FP32_EMIN)) return {sign, 31'h0};
     if (exp > fp_exp_t'(FP32_EMAX)) return {sign, FP32_INF};
     return {sign, biased, fraction};
+  endfunction
+
+  // FP8 code to FP32, exact. A subnormal FP8 code is an FP32 normal.
+  function automatic logic [31:0] fp8_to_fp32(fp8_t value);
+    logic [ 1:0] lead;
+    logic [ 7:0] exp;
+    logic [22:0] fraction;
+    lead = value.sig[3] ? 2'd3 : value.sig[2] ? 2'd2 : value.sig[1] ? 2'd1 : 2'd0;
+    exp = 8'(value.scale) + 8'(lead) + 8'(FP32_BIAS - 32);
+    fraction = 23'({value.sig, 23'h0} >> lead);
+    if (value.nan) return FP32_NAN;
+    if (value.infinite) return {value.sign, FP32_INF};
+    if (value.zero) return {value.sign, 31'h0};
+    return {value.sign, exp, fraction};
   endfunction
 
 endpackage

@@ -9,6 +9,10 @@ fm_valu_ctrl.sv
 fm_vfadd.sv
 fm_vreduce.sv
 fm_vmul.sv
+fm_vfpu_fma.sv
+fm_vfpu_dot2.sv
+fm_vfpu_convert.sv
+fm_vfpu.sv
 fm_nlu.sv
 fm_vlane.sv
 fm_vlsu_check.sv
