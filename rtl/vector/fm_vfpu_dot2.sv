@@ -125,7 +125,7 @@ module fm_vfpu_dot2
     logic [STEP_W-1:0] total;
     row   = negate ? ~{1'b0, addend} : {1'b0, addend};
     base  = (STEP_W'(product) << PRODUCT_LSB) + row;
-    total = base + STEP_W'(negate && !sticky);
+    total = (STEP_W'(product) << PRODUCT_LSB) + row + STEP_W'(negate && !sticky);
     if (!total[STEP_W-1]) return '{mag: total[STEP_MAG_W-1:0], negative: 1'b0};
     if (sticky) return '{mag: ~total[STEP_MAG_W-1:0], negative: 1'b1};
     return '{mag: ~base[STEP_MAG_W-1:0], negative: 1'b1};
@@ -231,7 +231,8 @@ module fm_vfpu_dot2
       sign_3_r <= sign_2_r;
       exact_zero_3_r <= mag_2_r == '0;
       exp_3_r <= top_exp;
-      distance_3_r <= high_exp_2_r - top_exp + fp_exp_t'(DISTANCE_OFFSET);
+      distance_3_r <= high_exp_2_r - exp_2_r + fp_exp_t'(DISTANCE_OFFSET - STEP_MAG_W + 1) +
+          fp_exp_t'(normal.shift);
       high_product_3_r <= high_product_2_r;
       high_sign_3_r <= high_sign_2_r;
       high_exp_3_r <= high_exp_2_r;
