@@ -121,14 +121,14 @@ module fm_vfpu_dot2
   function automatic step_sum_t add_step(logic [PRODUCT_W-1:0] product,
                                          logic [STEP_MAG_W-1:0] addend, logic sticky, logic negate);
     logic [STEP_W-1:0] row;
-    logic [STEP_W-1:0] base;
+    logic [STEP_MAG_W-1:0] base;
     logic [STEP_W-1:0] total;
     row   = negate ? ~{1'b0, addend} : {1'b0, addend};
-    base  = (STEP_W'(product) << PRODUCT_LSB) + row;
+    base  = STEP_MAG_W'((STEP_W'(product) << PRODUCT_LSB) + row);
     total = (STEP_W'(product) << PRODUCT_LSB) + row + STEP_W'(negate && !sticky);
     if (!total[STEP_W-1]) return '{mag: total[STEP_MAG_W-1:0], negative: 1'b0};
     if (sticky) return '{mag: ~total[STEP_MAG_W-1:0], negative: 1'b1};
-    return '{mag: ~base[STEP_MAG_W-1:0], negative: 1'b1};
+    return '{mag: ~base, negative: 1'b1};
   endfunction
 
   // Stage 1: products, first-step alignment, special operands
