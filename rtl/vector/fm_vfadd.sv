@@ -20,8 +20,8 @@ module fm_vfadd
 );
 
   // Significand with three bits below it for guard, round and sticky
-  localparam int WINDOW_W = SIG_W + 3;
-  localparam int SUM_W = WINDOW_W + 1;
+  localparam int ALIGNED_W = SIG_W + 3;
+  localparam int SUM_W = ALIGNED_W + 1;
   localparam int MAX_SHIFT = 31;
 
   typedef struct packed {
@@ -39,8 +39,8 @@ module fm_vfadd
   logic [SIG_W-1:0] small_1_r;
   logic [4:0] shift_1_r;
 
-  logic [WINDOW_W-1:0] large_2_r;
-  logic [WINDOW_W-1:0] small_2_r;
+  logic [ALIGNED_W-1:0] large_2_r;
+  logic [ALIGNED_W-1:0] small_2_r;
   logic sticky_2_r;
 
   logic [SUM_W-1:0] sum_3_r;
@@ -99,13 +99,13 @@ module fm_vfadd
   // Stage 2: align the smaller operand, bits shifted out leave a sticky bit
   always_ff @(posedge i_clk) begin
     if (valid_r[0]) begin
-      logic [WINDOW_W+SIG_W-1:0] aligned;
+      logic [ALIGNED_W+SIG_W-1:0] aligned;
       logic sticky;
-      aligned = {small_1_r, WINDOW_W'(0)} >> shift_1_r;
+      aligned = {small_1_r, ALIGNED_W'(0)} >> shift_1_r;
       sticky  = aligned[SIG_W-1:0] != '0;
       control_r[1] <= control_r[0];
       large_2_r <= {large_1_r, 3'b000};
-      small_2_r <= aligned[WINDOW_W+SIG_W-1:SIG_W];
+      small_2_r <= aligned[ALIGNED_W+SIG_W-1:SIG_W];
       sticky_2_r <= sticky;
     end
   end
