@@ -163,7 +163,7 @@ module fm_vfpu_dot2
 
       distance = low_exp - c_exp + fp_exp_t'(DISTANCE_OFFSET);
       exp_1_r <= low_exp - fp_exp_t'(BELOW_PRODUCT);
-      if (low_zero || distance <= 0) begin
+      if (low_zero || (!c.zero && distance <= 0)) begin
         distance = '0;
         exp_1_r <= c_exp - fp_exp_t'(ADDEND_TOP_LSB + SIG_W - 1);
       end
@@ -265,7 +265,7 @@ module fm_vfpu_dot2
       end
       second = high_special_3_r;
 
-      distance_clamped = second.zero || distance_3_r <= 0;
+      distance_clamped = second.zero || (!first.zero && distance_3_r <= 0);
       aligned =
           align(first.zero ? '0 : rounded, distance_clamped ? '0 : clamp_distance(distance_3_r));
       exp_4_r <= distance_clamped ? exp_3_r - fp_exp_t'(ADDEND_TOP_LSB + SIG_W - 1) :

@@ -156,7 +156,7 @@ module fm_vfpu_fma
             fp_exp_t'(ADDEND_TOP_LSB - PRODUCT_LSB - (SIG_W - 1));
         control.exp = fp32_exponent(x.exp) + fp32_exponent(y.exp) -
             fp_exp_t'(PRODUCT_LSB + 2 * (SIG_W - 1));
-        if (product_zero || distance <= 0) begin
+        if (product_zero || (!c.zero && distance <= 0)) begin
           distance = '0;
           control.exp = c_exp - fp_exp_t'(ADDEND_TOP_LSB + SIG_W - 1);
         end
