@@ -1,6 +1,6 @@
 # Floating-point datapath and adder against the C++ model
 VFPU_BUILD := $(BUILD)/vfpu
-VFPU_SEEDS := 1 2
+VFPU_SEEDS := 1 2 3
 VFPU_SOURCES := $(wildcard rtl/vector/*.sv rtl/common/*.sv rtl/pkg/*.sv) rtl/vector/vector.f \
 	dv/tb/vfpu/tb_vfpu_pkg.sv dv/tb/vfpu/fm_dv_cover_vfpu.sv dv/tb/vfpu/fm_dv_cover_vfadd.sv \
 	dv/tb/vfpu/tb_vfpu.sv

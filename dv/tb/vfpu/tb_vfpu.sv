@@ -19,7 +19,7 @@ module tb_vfpu;
   localparam int VFPU_LATENCY = MUL_STAGES - 1;
   localparam int OPS = int'(FPU_I32_TO_F32) + 1;
   localparam int WATCHDOG_CYCLES = 20_000_000;
-  localparam int RANDOM_ELEMENTS = 300_000;
+  localparam int RANDOM_ELEMENTS = 400_000;
   localparam int RANDOM_SUMS = 200_000;
   localparam int RESET_ROUNDS = 40;
   localparam int FAILURES_SHOWN = 60;
@@ -184,6 +184,7 @@ module tb_vfpu;
 
   longint cycle = 0;
   int unsigned seed = 1;
+  int unsigned failures_shown = FAILURES_SHOWN;
   int unsigned passed = 0;
   int unsigned failed = 0;
   int unsigned failed_of_op[OPS];
@@ -264,7 +265,7 @@ module tb_vfpu;
 
   function automatic void fail(string message);
     failed++;
-    if (failed <= FAILURES_SHOWN) $display("[%0d] FAIL %s (seed %0d)", cycle, message, seed);
+    if (failed <= failures_shown) $display("[%0d] FAIL %s (seed %0d)", cycle, message, seed);
   endfunction
 
   function automatic void fail_element(expect_t head, logic [31:0] result, string what);
@@ -272,7 +273,7 @@ module tb_vfpu;
     op = int'(head.op);
     failed_of_op[op]++;
     failed++;
-    if (failed <= FAILURES_SHOWN || failed_of_op[op] <= FAILURES_SHOWN_PER_OP) begin
+    if (failed <= failures_shown || failed_of_op[op] <= FAILURES_SHOWN_PER_OP) begin
       $display(
           "[%0d] FAIL vfpu %s a %08x b %08x c %08x: %s %08x, model %08x, issued at %0d (seed %0d)",
           cycle, head.op.name(), head.a, head.b, head.c, what, result, head.result,
@@ -1033,6 +1034,38 @@ module tb_vfpu;
       queue_element(FPU_DOT2, {c[31:16] ^ 16'h8000, low_a}, {16'h3F80, low_b}, c);
       queue_element(FPU_DOT2, {c[31:16], low_a}, {16'hBF80, low_b}, c);
     end
+
+    // First steps that cancel exactly or give a signed zero, before every
+    // class pair of the second step
+    foreach (BF16_VALUES[i]) begin
+      foreach (BF16_VALUES[j]) begin
+        queue_element(FPU_DOT2, {BF16_VALUES[i], 16'h3F80}, {BF16_VALUES[j], 16'h3F80},
+                      32'hBF80_0000);
+        queue_element(FPU_DOT2, {BF16_VALUES[i], 16'h4040}, {BF16_VALUES[j], 16'hBFC0},
+                      32'h4090_0000);
+        queue_element(FPU_DOT2, {BF16_VALUES[i], 16'h8000}, {BF16_VALUES[j], 16'h3F80},
+                      32'h8000_0000);
+        queue_element(FPU_DOT2, {BF16_VALUES[i], 16'h0000}, {BF16_VALUES[j], 16'h3F80},
+                      32'h0000_0000);
+      end
+    end
+
+    // Second-step products near 2^-126 after a zero or a small first step
+    for (int round = 0; round < 4000; round++) begin
+      logic [15:0] high_a;
+      logic [15:0] high_b;
+      logic [31:0] c;
+      high_a = {1'($urandom()), 8'($urandom_range(57, 71)), 7'($urandom())};
+      high_b = {1'($urandom()), 8'($urandom_range(57, 71)), 7'($urandom())};
+      case (round % 4)
+        0: c = 32'hBF80_0000;
+        1: c = {1'($urandom()), 8'($urandom_range(1, 3)), 23'($urandom())};
+        2: c = {1'($urandom()), 8'h00, 23'($urandom())};
+        default: c = {1'($urandom()), 31'd0};
+      endcase
+      queue_element(FPU_DOT2, {high_a, round % 4 == 0 ? 16'h3F80 : 16'h0000}, {high_b, 16'h3F80},
+                    c);
+    end
   endfunction
 
   // Conversions, every narrow code both ways
@@ -1204,6 +1237,12 @@ module tb_vfpu;
           a = {random_bf16(), random_bf16()};
           b = {random_bf16(), random_bf16()};
           if ($urandom_range(3) == 0) b[31:16] = a[15:0] ^ 16'h8000;
+          if ($urandom_range(3) == 0) begin
+            c = model(FPU_MUL, {a[15:0], 16'h0000}, {b[15:0], 16'h0000}, '0) ^ 32'h8000_0000;
+          end
+        end
+        FPU_MACC: begin
+          if ($urandom_range(7) == 0) c = model(FPU_MUL, a, b, '0) ^ 32'h8000_0000;
         end
         FPU_DOT4_E4M3, FPU_DOT4_E5M2: begin
           a = $urandom();
@@ -1317,6 +1356,7 @@ module tb_vfpu;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($value$plusargs("failures_shown=%d", failures_shown));
     void'($urandom(seed));
     idle_fpu();
     idle_add();
