@@ -461,9 +461,9 @@ module tb_vfpu;
   endfunction
 
   // Drivers. Idle inputs carry random values, which the units must not take.
-  // A stream ends with an idle call. Each input gets at most one nonblocking
-  // assignment per time step, because Verilator commits those of a suspended
-  // task in the order of the source rather than of execution.
+  // A stream ends with an idle call, and an input gets at most one nonblocking
+  // assignment per time step. Where an idle assignment after an edge met the
+  // next element's in the same step, Verilator kept the idle values.
   task automatic idle_fpu();
     fpu_valid <= 1'b0;
     fpu_op <= fpu_op_e'($urandom_range(OPS - 1));

@@ -16,10 +16,8 @@ package tb_vfpu_pkg;
   localparam int E4M3_PRODUCT_UNIT = -18;
   localparam int E5M2_PRODUCT_UNIT = -32;
 
-  // Largest finite FP8 magnitudes and their rounding limits
-  localparam real E4M3_LARGEST = 448.0;
+  // Rounding limits of the largest finite FP8 values, and the smallest normals
   localparam real E4M3_SATURATES_ABOVE = 464.0;
-  localparam real E5M2_LARGEST = 57344.0;
   localparam real E5M2_SATURATES_FROM = 61440.0;
   localparam real E4M3_SMALLEST_NORMAL = 2.0 ** -6;
   localparam real E5M2_SMALLEST_NORMAL = 2.0 ** -14;
@@ -49,16 +47,6 @@ package tb_vfpu_pkg;
     if (value[6:2] == 5'h1F) return value[1:0] == '0 ? CLASS_INFINITY : CLASS_NAN;
     if (value[6:2] == 5'h00) return value[1:0] == '0 ? CLASS_ZERO : CLASS_SUBNORMAL;
     return CLASS_NORMAL;
-  endfunction
-
-  function automatic string class_name(fp_class_e value);
-    case (value)
-      CLASS_ZERO: return "zero";
-      CLASS_SUBNORMAL: return "subnormal";
-      CLASS_NORMAL: return "normal";
-      CLASS_INFINITY: return "infinity";
-      default: return "nan";
-    endcase
   endfunction
 
   // Value of a finite FP32 code, subnormals read as zero of their sign
@@ -114,13 +102,6 @@ package tb_vfpu_pkg;
     logic [63:0] bits;
     bits = $realtobits(value);
     return value != 0.0 && bits[28:0] == 29'h1000_0000;
-  endfunction
-
-  // The same for the 8-bit significands of BF16
-  function automatic bit bf16_tie(real value);
-    logic [63:0] bits;
-    bits = $realtobits(value);
-    return value != 0.0 && bits[44:0] == 45'h1000_0000_0000;
   endfunction
 
   // FP8 code as a signed multiple of its format's smallest subnormal
