@@ -20,6 +20,7 @@ UNITS = [
     ("vector lane", r"rtl/vector/fm_(vlane|valu_element|vmul|vreduce)\.sv"),
     ("non-linear unit", r"rtl/vector/fm_nlu|rtl/pkg/fm_nlu_tables_pkg"),
     ("vector load-store unit", r"rtl/vector/fm_vlsu"),
+    ("vector floating-point unit", r"rtl/vector/fm_(vfpu|vfadd|fp_pkg)"),
     ("shared memory", r"rtl/cluster/fm_tcdm"),
     ("instruction cache", r"rtl/icache/"),
     ("event, barrier and power", r"rtl/cluster/fm_(ebp|power)\.sv"),
