@@ -4,8 +4,9 @@
 // hand their per-element bits to the mask unit here, which packs them into
 // the one destination word they belong to, queues the word and writes it in
 // the first cycle that W1 of its bank is free. Reductions accumulate in the
-// lanes and are launched into the tree after their last group; vmv.x.s,
-// vcpop.m and vfirst.m return a scalar.
+// lanes and are launched into a tree after their last group, vfredsum.vs
+// into its own FP32 tree once the lane adders have returned that group.
+// vmv.x.s, vcpop.m and vfirst.m return a scalar.
 module fm_valu_ctrl
   import fm_pkg::*;
   import fm_vector_pkg::*;
@@ -21,9 +22,9 @@ module fm_valu_ctrl
 
     input logic [LANES-1:0][LANE_VREG_WORDS-1:0][31:0] i_v0,
 
-    // W1 bookings of the current cycle, and whether it is a reduction's
+    // W1 bookings of the current cycle, and whether it is a reduction's, by tree
     input logic [VRF_BANKS-1:0] i_w1_booked,
-    input logic                 i_tree_slot,
+    input logic [    TREES-1:0] i_tree_slot,
 
     output sb_query_t        o_query,
     input  logic             i_hazard,
@@ -49,6 +50,7 @@ module fm_valu_ctrl
     output vrf_write_t             o_scalar_write
 );
 
+  sb_query_t pipe_query;
   pipe_stage_t [ALU_WRITE_DELAY-1:0] stages;
   pipe_stage_t execute;
   pipe_stage_t writeback;
@@ -58,6 +60,7 @@ module fm_valu_ctrl
   logic mask_hold;
   logic scalar_op;
   logic scalar_hold;
+  logic fsum_hold;
 
   fm_vpipe #(
       .LANES      (LANES),
@@ -70,8 +73,8 @@ module fm_valu_ctrl
       .i_uop         (i_uop),
       .o_uop_ready   (o_uop_ready),
       .i_v0          (i_v0),
-      .o_query       (o_query),
-      .i_hazard      (i_hazard || mask_hold || scalar_hold),
+      .o_query       (pipe_query),
+      .i_hazard      (i_hazard || mask_hold || scalar_hold || fsum_hold),
       .o_read_update (o_read_update),
       .o_mask_read   (o_mask_read),
       .o_write_update(o_write_update),
@@ -293,7 +296,8 @@ module fm_valu_ctrl
   assign writeback_op = alu_op_e'(writeback.op);
   assign widening = writeback_op inside {ALU_WREDSUM, ALU_WREDSUMU};
   assign out_ew = widening ? ew_e'(writeback.ew + 1'b1) : writeback.ew;
-  assign launch = writeback.valid && writeback.last && (writeback.dest_kind == DEST_REDUCE);
+  assign launch = writeback.valid && writeback.last && (writeback.dest_kind == DEST_REDUCE) &&
+      (writeback_op != ALU_FREDSUM);
 
   fm_vreduce #(
       .LANES(LANES)
@@ -308,7 +312,7 @@ module fm_valu_ctrl
       .i_scalar(red_scalar_r),
       .i_id    (writeback.id),
       .i_vd    (writeback.vd),
-      .i_slot  (i_tree_slot),
+      .i_slot  (i_tree_slot[TREE_INT]),
       .o_valid (tree_valid),
       .o_result(tree_result),
       .o_out_ew(tree_ew),
@@ -316,6 +320,82 @@ module fm_valu_ctrl
       .o_vd    (tree_vd)
   );
 
+  // vfredsum.vs. Its last group leaves the lane adders FADD_LATENCY cycles
+  // after writeback, and only then are the accumulators launched.
+  localparam int FSUM_WAIT_W = $clog2(2 * LANES + 1);
+
+  logic fsum_query;
+  logic reduction_start;
+  logic fsum_last_issue;
+  logic [FADD_LATENCY-1:0] fsum_launch_r;
+  logic [SB_ID_W-1:0] fsum_launch_id_r;
+  logic [4:0] fsum_launch_vd_r;
+  logic [FSUM_WAIT_W-1:0] fsum_age_r;
+  logic [$clog2(FSUM_IN_FLIGHT+1)-1:0] fsum_in_flight_r;
+  logic fsum_valid;
+  logic [31:0] fsum_result;
+  logic [SB_ID_W-1:0] fsum_id;
+  logic [4:0] fsum_vd;
+
+  assign fsum_query = alu_op_e'(o_issue.op) == ALU_FREDSUM;
+  assign fsum_last_issue = o_issue.valid && pipe_query.reduce_last && fsum_query;
+
+  // A reduction starts in the accumulators only after the last sum has left
+  // them. A vfredsum.vs also waits until the tree has walked the first level
+  // of the one before, and for a free context.
+  assign reduction_start = pipe_query.valid && o_issue.first &&
+      (alu_op_e'(o_issue.op) inside {[ALU_REDSUM : ALU_WREDSUM], [ALU_FREDSUM : ALU_FREDMIN]});
+  assign fsum_hold = reduction_start && ((32'(fsum_age_r) < FADD_LATENCY) ||
+      (fsum_query && ((32'(fsum_age_r) < 2 * LANES - 1) ||
+                      (32'(fsum_in_flight_r) == FSUM_IN_FLIGHT))));
+
+  always_comb begin
+    o_query = pipe_query;
+    o_query.reduce_fsum = pipe_query.reduce_last && fsum_query;
+    if (fsum_hold) o_query.valid = 1'b0;
+  end
+
+  // Cycles since the last group of the latest vfredsum.vs, saturating
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fsum_age_r <= FSUM_WAIT_W'(2 * LANES);
+      fsum_in_flight_r <= '0;
+      fsum_launch_r <= '0;
+    end else begin
+      if (fsum_last_issue) fsum_age_r <= '0;
+      else if (32'(fsum_age_r) < 2 * LANES) fsum_age_r <= fsum_age_r + 1'b1;
+      fsum_in_flight_r <= fsum_in_flight_r + (($clog2(FSUM_IN_FLIGHT+1))'(fsum_last_issue)) -
+          (($clog2(FSUM_IN_FLIGHT+1))'(fsum_valid));
+      fsum_launch_r <= {fsum_launch_r[FADD_LATENCY-2:0],
+                        writeback.valid && writeback.last && (writeback_op == ALU_FREDSUM)};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (writeback.valid && writeback.last && (writeback_op == ALU_FREDSUM)) begin
+      fsum_launch_id_r <= writeback.id;
+      fsum_launch_vd_r <= writeback.vd;
+    end
+  end
+
+  fm_vfreduce #(
+      .LANES(LANES)
+  ) u_fsum_tree (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (fsum_launch_r[FADD_LATENCY-1]),
+      .i_acc   (i_red_acc),
+      .i_scalar(red_scalar_r),
+      .i_id    (fsum_launch_id_r),
+      .i_vd    (fsum_launch_vd_r),
+      .i_slot  (i_tree_slot[TREE_FSUM]),
+      .o_valid (fsum_valid),
+      .o_result(fsum_result),
+      .o_id    (fsum_id),
+      .o_vd    (fsum_vd)
+  );
+
+  // The two trees write element 0 of vd in cycles booked for each alone
   always_comb begin
     o_scalar_write = '0;
     o_scalar_write.addr = {tree_vd, 1'b0};
@@ -326,6 +406,11 @@ module fm_valu_ctrl
         EW_16: o_scalar_write.bits = 32'h0000_FFFF;
         default: o_scalar_write.bits = 32'hFFFF_FFFF;
       endcase
+    end
+    if (fsum_valid) begin
+      o_scalar_write.addr = {fsum_vd, 1'b0};
+      o_scalar_write.data = fsum_result;
+      o_scalar_write.bits = 32'hFFFF_FFFF;
     end
   end
 
@@ -351,8 +436,8 @@ module fm_valu_ctrl
       o_done.valid = 1'b1;
       o_done.id = head_word.id;
     end
-    o_reduce_done.valid = tree_valid;
-    o_reduce_done.id = tree_id;
+    o_reduce_done.valid = tree_valid || fsum_valid;
+    o_reduce_done.id = fsum_valid ? fsum_id : tree_id;
   end
 
   // Lanes other than 0 only matter for their A operand, and the write stage
@@ -388,6 +473,24 @@ module fm_valu_ctrl
     @(posedge i_clk) disable iff (!i_rst_n) tree_valid |-> o_scalar_write.bits != '0;
   endproperty
   assert property (p_tree_result_expected);
+
+  // The two trees never write in one cycle
+  property p_one_tree_result;
+    @(posedge i_clk) disable iff (!i_rst_n) !(tree_valid && fsum_valid);
+  endproperty
+  assert property (p_one_tree_result);
+
+  property p_fsum_expected;
+    @(posedge i_clk) disable iff (!i_rst_n) fsum_valid |-> fsum_in_flight_r != '0;
+  endproperty
+  assert property (p_fsum_expected);
+
+  // The lanes launch a vfredsum.vs only at EW_32
+  property p_fsum_word;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        o_issue.valid && fsum_query |-> o_issue.ew == EW_32;
+  endproperty
+  assert property (p_fsum_word);
 `endif
 
 endmodule

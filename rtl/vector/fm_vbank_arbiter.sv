@@ -25,12 +25,13 @@ module fm_vbank_arbiter
     // W1 bookings of the current cycle, for the lane write checks
     output logic [VRF_BANKS-1:0] o_w1_booked,
 
-    // The current cycle is the one booked for a reduction result
-    output logic o_tree_slot
+    // The current cycle is the one booked for a reduction result, by tree
+    output logic [TREES-1:0] o_tree_slot
 );
 
   localparam int TREE_WRITE_DELAY = tree_write_delay(LANES);
-  localparam int MAX_DELAY = (TREE_WRITE_DELAY + 1 > NLU_WRITE_DELAY) ? TREE_WRITE_DELAY + 1 :
+  localparam int FSUM_WRITE_DELAY = fsum_write_delay(LANES);
+  localparam int MAX_DELAY = (FSUM_WRITE_DELAY + 1 > NLU_WRITE_DELAY) ? FSUM_WRITE_DELAY + 1 :
                                                                          NLU_WRITE_DELAY;
   localparam int PIPES = 4;
   localparam int OPERANDS = 3;
@@ -105,8 +106,8 @@ module fm_vbank_arbiter
   logic [VRF_BANKS-1:0][MAX_DELAY:0] claims;
   logic [PIPES-1:0] write_wait;
 
-  logic [MAX_DELAY:0] tree_booked_r;
-  logic [MAX_DELAY:0] tree_claim;
+  logic [TREES-1:0][MAX_DELAY:0] tree_booked_r;
+  logic [TREES-1:0][MAX_DELAY:0] tree_claim;
 
   always_comb begin
     logic [VRF_BANKS-1:0][MAX_DELAY:0] busy;
@@ -152,19 +153,26 @@ module fm_vbank_arbiter
       end
       // A reduction result takes the next cycle when its own is booked, so
       // that it does not wait for a stream that writes bank 0 every other cycle
-      if (i_query[PIPE_ALU].reduce_last && busy[0][TREE_WRITE_DELAY] &&
-          busy[0][TREE_WRITE_DELAY+1]) begin
+      if (i_query[PIPE_ALU].reduce_last && !i_query[PIPE_ALU].reduce_fsum &&
+          busy[0][TREE_WRITE_DELAY] && busy[0][TREE_WRITE_DELAY+1]) begin
+        write_wait[PIPE_ALU] = 1'b1;
+      end
+      if (i_query[PIPE_ALU].reduce_fsum && busy[0][FSUM_WRITE_DELAY] &&
+          busy[0][FSUM_WRITE_DELAY+1]) begin
         write_wait[PIPE_ALU] = 1'b1;
       end
       if (!write_wait[PIPE_ALU]) begin
         for (int bank = 0; bank < VRF_BANKS; bank++) begin
           claims[bank][ALU_WRITE_DELAY] |= i_query[PIPE_ALU].write_banks[bank];
         end
-        if (i_query[PIPE_ALU].reduce_last) begin
-          if (busy[0][TREE_WRITE_DELAY]) tree_claim[TREE_WRITE_DELAY+1] = 1'b1;
-          else tree_claim[TREE_WRITE_DELAY] = 1'b1;
+        if (i_query[PIPE_ALU].reduce_fsum) begin
+          if (busy[0][FSUM_WRITE_DELAY]) tree_claim[TREE_FSUM][FSUM_WRITE_DELAY+1] = 1'b1;
+          else tree_claim[TREE_FSUM][FSUM_WRITE_DELAY] = 1'b1;
+        end else if (i_query[PIPE_ALU].reduce_last) begin
+          if (busy[0][TREE_WRITE_DELAY]) tree_claim[TREE_INT][TREE_WRITE_DELAY+1] = 1'b1;
+          else tree_claim[TREE_INT][TREE_WRITE_DELAY] = 1'b1;
         end
-        claims[0] |= tree_claim;
+        claims[0] |= tree_claim[TREE_INT] | tree_claim[TREE_FSUM];
       end
     end
   end
@@ -174,7 +182,9 @@ module fm_vbank_arbiter
       booked_r <= '0;
       tree_booked_r <= '0;
     end else begin
-      tree_booked_r <= (tree_booked_r | tree_claim) >> 1;
+      for (int tree = 0; tree < TREES; tree++) begin
+        tree_booked_r[tree] <= (tree_booked_r[tree] | tree_claim[tree]) >> 1;
+      end
       for (int bank = 0; bank < VRF_BANKS; bank++) begin
         booked_r[bank] <= (booked_r[bank] | claims[bank]) >> 1;
       end
@@ -185,7 +195,9 @@ module fm_vbank_arbiter
     assign o_w1_booked[bank] = booked_r[bank][0];
   end
 
-  assign o_tree_slot = tree_booked_r[0];
+  for (genvar tree = 0; tree < TREES; tree++) begin : g_tree_slot
+    assign o_tree_slot[tree] = tree_booked_r[tree][0];
+  end
 
   assign o_hazard = i_sb_hazard | read_wait | write_wait;
 
@@ -200,7 +212,9 @@ module fm_vbank_arbiter
       end
     end
     unused_query ^= ^{i_query[PIPE_LSU].write_banks, i_query[PIPE_LSU].reduce_last,
-                      i_query[PIPE_MUL].reduce_last, i_query[PIPE_NLU].reduce_last};
+                      i_query[PIPE_MUL].reduce_last, i_query[PIPE_NLU].reduce_last,
+                      i_query[PIPE_LSU].reduce_fsum, i_query[PIPE_MUL].reduce_fsum,
+                      i_query[PIPE_NLU].reduce_fsum};
   end
 
 `ifndef SYNTHESIS
@@ -218,9 +232,21 @@ module fm_vbank_arbiter
   assert property (p_no_double_booking);
 
   property p_tree_slot_booked;
-    @(posedge i_clk) disable iff (!i_rst_n) o_tree_slot |-> o_w1_booked[0];
+    @(posedge i_clk) disable iff (!i_rst_n) (o_tree_slot != '0) |-> o_w1_booked[0];
   endproperty
   assert property (p_tree_slot_booked);
+
+  // A cycle belongs to one tree at most, and only a reduction's last group names a tree
+  property p_one_tree_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tree_slot);
+  endproperty
+  assert property (p_one_tree_slot);
+
+  property p_fsum_is_last;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        i_query[PIPE_ALU].valid && i_query[PIPE_ALU].reduce_fsum |-> i_query[PIPE_ALU].reduce_last;
+  endproperty
+  assert property (p_fsum_is_last);
 `endif
 
 endmodule

@@ -61,7 +61,7 @@ module fm_vector
   logic [3:0] hazard;
   logic [VRF_BANKS-1:0][VRF_READ_PORTS-1:0][VROW_W-1:0] read_row;
   logic [VRF_BANKS-1:0] w1_booked;
-  logic tree_slot;
+  logic [TREES-1:0] tree_slot;
   sb_read_update_t [3:0] read_update;
   sb_event_t [3:0] mask_read;
   sb_write_update_t [3:0] write_update;

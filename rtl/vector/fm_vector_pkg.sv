@@ -31,6 +31,9 @@ package fm_vector_pkg;
   localparam int MUL_WRITE_DELAY = MUL_STAGES;
   localparam int NLU_WRITE_DELAY = NLU_LATENCY + 1;
 
+  // Cycles from i_valid to o_valid of the pipelined FP32 adder fm_vfadd
+  localparam int FADD_LATENCY = 4;
+
   // Cycles from the last group of a reduction to its launch into the tree
   localparam int REDUCE_LAUNCH_DELAY = 2;
 
@@ -39,6 +42,27 @@ package fm_vector_pkg;
   function automatic int tree_write_delay(int lanes);
     return REDUCE_LAUNCH_DELAY + $clog2(4 * lanes) + 2;
   endfunction
+
+  // vfredsum.vs launches once the lane adders have returned its last group.
+  // Its tree has one adder per level, the first level walks its 2 * lanes
+  // pairs one per cycle, and one more adder adds vs1[0].
+  localparam int FSUM_LAUNCH_DELAY = REDUCE_LAUNCH_DELAY + FADD_LATENCY;
+
+  function automatic int fsum_tree_latency(int lanes);
+    return 2 * lanes + FADD_LATENCY * ($clog2(4 * lanes) + 1);
+  endfunction
+
+  function automatic int fsum_write_delay(int lanes);
+    return FSUM_LAUNCH_DELAY + fsum_tree_latency(lanes);
+  endfunction
+
+  // vfredsum.vs past their last group and not yet written, at most
+  localparam int FSUM_IN_FLIGHT = 2;
+
+  // Result trees, each with its own W1 slots
+  localparam int TREE_INT = 0;
+  localparam int TREE_FSUM = 1;
+  localparam int TREES = 2;
 
   // Trap causes reported on o_vdone
   localparam logic [3:0] CAUSE_LOAD_MISALIGNED = 4'd4;
@@ -135,9 +159,6 @@ package fm_vector_pkg;
     FPU_I32_TO_F32
   } fpu_op_e;
 
-  // Cycles from i_valid to o_valid of the pipelined FP32 adder fm_vfadd
-  localparam int FADD_LATENCY = 4;
-
   typedef enum logic [2:0] {
     MEM_UNIT,
     MEM_STRIDED,
@@ -198,7 +219,8 @@ package fm_vector_pkg;
   } vrange_t;
 
   // Scoreboard query of one pipe for the group it is about to issue, with the
-  // banks its group writes through W1 and whether it ends a reduction
+  // banks its group writes through W1 and whether it ends a reduction, and
+  // which one
   typedef struct packed {
     logic                 valid;
     logic [SB_ID_W-1:0]   id;
@@ -206,6 +228,7 @@ package fm_vector_pkg;
     vrange_t              write;
     logic [VRF_BANKS-1:0] write_banks;
     logic                 reduce_last;
+    logic                 reduce_fsum;
   } sb_query_t;
 
   // Frontier moves reported by a pipe
@@ -256,6 +279,8 @@ package fm_vector_pkg;
     logic [31:0]        scalar;
     logic               first;
     logic               step;
+    // Element group mod 4, the accumulator of a vfredsum.vs group
+    logic [1:0]         group_low;
   } pipe_issue_t;
 
   // One issued group on its way to the register-file write
@@ -295,7 +320,7 @@ package fm_vector_pkg;
   } mask_word_t;
 
   // Reduction operator of the accumulators and the tree
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     RED_SUM,
     RED_MAXU,
     RED_MAX,
@@ -303,8 +328,15 @@ package fm_vector_pkg;
     RED_MIN,
     RED_AND,
     RED_OR,
-    RED_XOR
+    RED_XOR,
+    RED_FMAX,
+    RED_FMIN
   } red_op_e;
+
+  // The canonical NaN is the identity of fmin and fmax, which drop a single
+  // NaN operand, and -0 that of the FP32 sum
+  localparam logic [31:0] RED_CANONICAL_NAN = 32'h7FC0_0000;
+  localparam logic [31:0] FSUM_IDENTITY = 32'h8000_0000;
 
   function automatic red_op_e red_op_of(alu_op_e op);
     unique case (op)
@@ -315,6 +347,8 @@ package fm_vector_pkg;
       ALU_REDAND: return RED_AND;
       ALU_REDOR: return RED_OR;
       ALU_REDXOR: return RED_XOR;
+      ALU_FREDMAX: return RED_FMAX;
+      ALU_FREDMIN: return RED_FMIN;
       default: return RED_SUM;
     endcase
   endfunction
@@ -324,8 +358,35 @@ package fm_vector_pkg;
       RED_MAX: return 32'h8000_0000;
       RED_MIN: return 32'h7FFF_FFFF;
       RED_MINU, RED_AND: return 32'hFFFF_FFFF;
+      RED_FMAX, RED_FMIN: return RED_CANONICAL_NAN;
       default: return 32'h0000_0000;
     endcase
+  endfunction
+
+  // FP32 minimum and maximum as RISC-V fmin and fmax, with subnormal
+  // operands read as zeros of their sign and -0 below +0
+  function automatic logic [31:0] red_fp_flush(logic [31:0] value);
+    return (value[30:23] == 8'd0) ? {value[31], 31'd0} : value;
+  endfunction
+
+  function automatic logic red_fp_is_nan(logic [31:0] value);
+    return (value[30:23] == 8'hFF) && (value[22:0] != '0);
+  endfunction
+
+  function automatic logic red_fp_less(logic [31:0] x, logic [31:0] y);
+    if (x[31] != y[31]) return x[31];
+    return x[31] ? (x[30:0] > y[30:0]) : (x[30:0] < y[30:0]);
+  endfunction
+
+  function automatic logic [31:0] red_fp_min_max(logic maximum, logic [31:0] x, logic [31:0] y);
+    logic [31:0] a;
+    logic [31:0] b;
+    a = red_fp_flush(x);
+    b = red_fp_flush(y);
+    if (red_fp_is_nan(a) && red_fp_is_nan(b)) return RED_CANONICAL_NAN;
+    if (red_fp_is_nan(a)) return b;
+    if (red_fp_is_nan(b)) return a;
+    return (red_fp_less(a, b) == maximum) ? b : a;
   endfunction
 
   // Operands are already extended to 32 bits
@@ -338,6 +399,8 @@ package fm_vector_pkg;
       RED_AND:  return x & y;
       RED_OR:   return x | y;
       RED_XOR:  return x ^ y;
+      RED_FMAX: return red_fp_min_max(1'b1, x, y);
+      RED_FMIN: return red_fp_min_max(1'b0, x, y);
       default:  return x + y;
     endcase
   endfunction

@@ -77,6 +77,7 @@ module fm_vlane
   alu_op_e alu_op_r;
   ew_e alu_ew_r;
   logic alu_first_r;
+  logic [1:0] alu_group_low_r;
   logic [31:0] alu_a_r;
   logic [31:0] alu_b_r;
   logic [3:0] alu_active_r;
@@ -86,6 +87,16 @@ module fm_vlane
   logic alu_result_valid_r;
   logic [31:0] alu_write_data_r;
   logic [3:0][31:0] red_acc_r;
+
+  // FP32 sum adder of the reduction accumulators
+  logic red_step;
+  logic fsum_group;
+  logic fsum_valid;
+  logic [31:0] fsum_previous;
+  logic fsum_return;
+  logic [31:0] fsum_result;
+  logic [FADD_LATENCY-1:0] fsum_pending_r;
+  logic [FADD_LATENCY-1:0][1:0] fsum_slot_r;
 
   // Multiply pipe operand registers
   logic mul_valid_r;
@@ -187,10 +198,10 @@ module fm_vlane
   assign o_lsu_data = port_data[i_lsu_raddr_data[0]][READ_STORE];
   assign o_lsu_index = port_data[i_lsu_raddr_index[0]][READ_B];
 
-  // ALU clock, for an issue or a group in execute
+  // ALU clock, for an issue, a group in execute or a sum in the adder
   //
   // Forced on in reset because the reset is synchronous.
-  assign alu_clk_en = i_alu.valid || alu_valid_r || !i_rst_n;
+  assign alu_clk_en = i_alu.valid || alu_valid_r || (fsum_pending_r != '0) || !i_rst_n;
 
   fm_clock_gate u_alu_gate (
       .i_clk    (i_clk),
@@ -213,6 +224,7 @@ module fm_vlane
       alu_op_r <= alu_op_e'(i_alu.op);
       alu_ew_r <= i_alu.ew;
       alu_first_r <= i_alu.first;
+      alu_group_low_r <= i_alu.group_low;
       alu_a_r <= alu_a_word;
       alu_b_r <= i_alu.vs1_vector ? alu_b_word : replicate(i_alu.scalar, i_alu.ew);
       alu_active_r <= i_alu_active;
@@ -303,8 +315,49 @@ module fm_vlane
   end
 
   // Reduction accumulators, one per element slot, 32 bits wide
+  //
+  // vfredsum.vs sends group g through the adder into accumulator g mod 4, so
+  // the sum of a group is back by the time that accumulator's next group
+  // arrives. It may be back in that very cycle, and is then bypassed.
+  assign red_step = alu_valid_r &&
+      (alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM], ALU_FREDMAX, ALU_FREDMIN});
+  assign fsum_group = alu_valid_r && (alu_op_r == ALU_FREDSUM);
+  assign fsum_valid = fsum_group && alu_active_r[0];
+
+  always_comb begin
+    fsum_previous = red_acc_r[alu_group_low_r];
+    if (fsum_return && fsum_slot_r[FADD_LATENCY-1] == alu_group_low_r) fsum_previous = fsum_result;
+    if (alu_first_r) fsum_previous = FSUM_IDENTITY;
+  end
+
+  fm_vfadd u_fsum (
+      .i_clk  (alu_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fsum_valid),
+      .i_a    (fsum_previous),
+      .i_b    (alu_a_r),
+      .o_valid(fsum_return),
+      .o_sum  (fsum_result)
+  );
+
+  // Accumulator of each sum in the adder
   always_ff @(posedge alu_clk) begin
-    if (alu_valid_r && alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM]}) begin
+    if (!i_rst_n) begin
+      fsum_pending_r <= '0;
+    end else begin
+      fsum_pending_r <= {fsum_pending_r[FADD_LATENCY-2:0], fsum_valid};
+    end
+  end
+
+  always_ff @(posedge alu_clk) begin
+    if (fsum_valid) fsum_slot_r[0] <= alu_group_low_r;
+    for (int stage = 1; stage < FADD_LATENCY; stage++) begin
+      if (fsum_pending_r[stage-1]) fsum_slot_r[stage] <= fsum_slot_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge alu_clk) begin
+    if (red_step) begin
       red_op_e red_op;
       logic is_signed;
       red_op = red_op_of(alu_op_r);
@@ -330,6 +383,9 @@ module fm_vlane
         endcase
         red_acc_r[slot] <= slot_active ? red_combine(red_op, previous, element) : previous;
       end
+    end else begin
+      if (fsum_group && alu_first_r) red_acc_r <= {4{FSUM_IDENTITY}};
+      if (fsum_return) red_acc_r[fsum_slot_r[FADD_LATENCY-1]] <= fsum_result;
     end
   end
 
@@ -430,7 +486,7 @@ module fm_vlane
 
   // Fields of the shared issue structs that this lane does not use
   logic unused_issue;
-  assign unused_issue = ^{i_lsu_raddr_data[VADDR_W-1:1], i_lsu_raddr_index[VADDR_W-1:1], i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_nlu.raddr_b,
+  assign unused_issue = ^{i_lsu_raddr_data[VADDR_W-1:1], i_lsu_raddr_index[VADDR_W-1:1], i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_mul.group_low, i_nlu.raddr_b, i_nlu.group_low,
                           i_nlu.vs1_vector, i_nlu.first, nlu_result_tag[0]};
 
 `ifndef SYNTHESIS
@@ -498,19 +554,35 @@ module fm_vlane
   endproperty
 
   assert property (p_held(
-      i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
+      i_alu.valid,
+      {alu_op_r, alu_ew_r, alu_first_r, alu_group_low_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
   ));
   assert property (p_held(alu_valid_r, alu_result_r));
   assert property (p_held(alu_result_valid_r, alu_write_data_r));
   assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
   assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));
 
-  // The reduction tree reads the accumulators after the last group
-  assert property (p_held(alu_valid_r, red_acc_r));
+  // The reduction tree reads the accumulators after the last group or sum
+  assert property (p_held(alu_valid_r || fsum_return, red_acc_r));
+  assert property (p_held(fsum_valid || (fsum_pending_r != '0), fsum_slot_r));
+
+  // A sum leaves the adder FADD_LATENCY cycles after it entered
+  property p_fsum_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) fsum_return == fsum_pending_r[FADD_LATENCY-1];
+  endproperty
+  assert property (p_fsum_on_time);
+
+  // A new reduction starts only once the sums of the one before have left the adder
+  property p_fsum_drained;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (red_step || (fsum_group && alu_first_r)) |-> (fsum_pending_r == '0) && !fsum_return;
+  endproperty
+  assert property (p_fsum_drained);
 
   // A gated pipe holds no valid stage and gets no issue
   property p_alu_gated_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) !alu_clk_en |-> !i_alu.valid && !alu_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !alu_clk_en |-> !i_alu.valid && !alu_valid_r && !fsum_return;
   endproperty
   assert property (p_alu_gated_idle);
 

@@ -241,6 +241,7 @@ module fm_vpipe
     o_issue.scalar = current_r.scalar;
     o_issue.first = (group_r == current_r.group_first) && !step_r;
     o_issue.step = step_r;
+    o_issue.group_low = 2'(group_r);
   end
 
   // Delay line
