@@ -53,6 +53,7 @@ module fm_core_vdecode
   logic index_overlap;
   logic overlap_allowed;
   logic [2:0] width;
+  logic reduction;
 
   assign opcode = i_insn[6:0];
   assign form = i_insn[14:12];
@@ -111,6 +112,7 @@ module fm_core_vdecode
     index_overlap = 1'b0;
     overlap_allowed = 1'b0;
     width = 3'd2;
+    reduction = 1'b0;
 
     unique case (opcode)
       // Configuration and arithmetic
@@ -242,7 +244,7 @@ module fm_core_vdecode
         end
       end
 
-      // Custom-0: dot product, requantize and the non-linear unit
+      // Custom-0: dot product, requantize, floating point and the non-linear unit
       OPC_CUSTOM0: begin
         o_info.is_vector = 1'b1;
         o_info.writes_vreg = 1'b1;
@@ -259,15 +261,26 @@ module fm_core_vdecode
             illegal = (form != FORM_MVV) || (vs1 != 5'd0);
             width   = 3'd1;
           end
+          C0_VFADD, C0_VFSUB, C0_VFMUL, C0_VFMIN, C0_VFMAX, C0_VFMACC, C0_VFDOT2, C0_VFDOT4_E4M3,
+              C0_VFDOT4_E5M2:
+          illegal = (form != FORM_IVV) && (form != FORM_IVX);
+          C0_VFCVT: illegal = (form != FORM_MVV) || (vs1[4:3] != 2'd0);
+          C0_VFREDSUM, C0_VFREDMAX, C0_VFREDMIN: begin
+            illegal   = (form != FORM_IVV);
+            reduction = 1'b1;
+          end
+          C0_VFEXP, C0_VFRECMUL, C0_VFRSQRTMUL: illegal = (form != FORM_IVX);
+          C0_VFRSQRT, C0_VFGELU: illegal = (form != FORM_MVV) || (vs1 != 5'd0);
           default: illegal = 1'b1;
         endcase
-        if (i_vsew != width || misaligned(
+
+        // A reduction reads vs1 and writes vd as single registers
+        if (i_vsew != width || misaligned(vs2, group)) illegal = 1'b1;
+        if (!reduction && (misaligned(
                 vd, group
-            ) || misaligned(
-                vs2, group
             ) || (form == FORM_IVV && misaligned(
                 vs1, group
-            )) || (!vm && vd == 5'd0)) begin
+            )) || (!vm && vd == 5'd0))) begin
           illegal = 1'b1;
         end
       end
