@@ -71,9 +71,11 @@ module fm_vseq
     logic [8:0] evl;
     logic [1:0] width_log;
     logic signed [3:0] emul_log;
+    fpu_op_e fpu_op;
 
     width_log = '0;
     emul_log = '0;
+    fpu_op = FPU_ADD;
     insn = decode_r.insn;
     opcode = insn[6:0];
     funct3 = insn[14:12];
@@ -205,6 +207,35 @@ module fm_vseq
       if (funct6[4]) begin
         uop.pipe = PIPE_NLU;
         uop.op   = 6'({funct6[5], funct6[2:0]});
+        if (funct6[5]) uop.ew = EW_32;
+      end else if (funct6[5] && funct6[3:2] == 2'b11) begin
+        // Floating-point reductions
+        uop.ew = EW_32;
+        uop.dest_kind = DEST_REDUCE;
+        unique case (funct6[1:0])
+          2'b00:   uop.op = ALU_FREDSUM;
+          2'b01:   uop.op = ALU_FREDMAX;
+          default: uop.op = ALU_FREDMIN;
+        endcase
+      end else if (funct6[5]) begin
+        // Floating-point element-wise operations. The vs1 field of vfcvt.v
+        // picks the conversion and names no register.
+        unique case (funct6)
+          C0_VFADD: fpu_op = FPU_ADD;
+          C0_VFSUB: fpu_op = FPU_SUB;
+          C0_VFMUL: fpu_op = FPU_MUL;
+          C0_VFMIN: fpu_op = FPU_MIN;
+          C0_VFMAX: fpu_op = FPU_MAX;
+          C0_VFMACC: fpu_op = FPU_MACC;
+          C0_VFDOT2: fpu_op = FPU_DOT2;
+          C0_VFDOT4_E4M3: fpu_op = FPU_DOT4_E4M3;
+          C0_VFDOT4_E5M2: fpu_op = FPU_DOT4_E5M2;
+          default: fpu_op = fpu_op_e'(5'(FPU_F32_TO_BF16) + 5'(vs1[2:0]));
+        endcase
+        uop.pipe = PIPE_MUL;
+        uop.ew = EW_32;
+        uop.op = {1'b1, fpu_op};
+        uop.vd_read = fpu_op inside {FPU_MACC, FPU_DOT2, FPU_DOT4_E4M3, FPU_DOT4_E5M2};
       end else begin
         uop.pipe = PIPE_MUL;
         uop.ew   = EW_32;
