@@ -369,8 +369,8 @@ package fm_vector_pkg;
     return (value[30:23] == 8'd0) ? {value[31], 31'd0} : value;
   endfunction
 
-  function automatic logic red_fp_is_nan(logic [31:0] value);
-    return (value[30:23] == 8'hFF) && (value[22:0] != '0);
+  function automatic logic red_fp_is_nan(logic [30:0] magnitude);
+    return (magnitude[30:23] == 8'hFF) && (magnitude[22:0] != '0);
   endfunction
 
   function automatic logic red_fp_less(logic [31:0] x, logic [31:0] y);
@@ -383,9 +383,9 @@ package fm_vector_pkg;
     logic [31:0] b;
     a = red_fp_flush(x);
     b = red_fp_flush(y);
-    if (red_fp_is_nan(a) && red_fp_is_nan(b)) return RED_CANONICAL_NAN;
-    if (red_fp_is_nan(a)) return b;
-    if (red_fp_is_nan(b)) return a;
+    if (red_fp_is_nan(a[30:0]) && red_fp_is_nan(b[30:0])) return RED_CANONICAL_NAN;
+    if (red_fp_is_nan(a[30:0])) return b;
+    if (red_fp_is_nan(b[30:0])) return a;
     return (red_fp_less(a, b) == maximum) ? b : a;
   endfunction
 

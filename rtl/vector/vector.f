@@ -8,6 +8,7 @@ fm_valu_element.sv
 fm_valu_ctrl.sv
 fm_vfadd.sv
 fm_vreduce.sv
+fm_vfreduce.sv
 fm_vmul.sv
 fm_nlu.sv
 fm_vlane.sv
