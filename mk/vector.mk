@@ -4,8 +4,11 @@ VECTOR_SEEDS ?= 1 2
 VECTOR_CONFIGS := large small
 vector_param_large := -GLANES=4 -GBANKS=32
 vector_param_small := -GLANES=2 -GBANKS=16
+# Cover points of the test plan that the vector unit holds
+VECTOR_COVER := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_vector.sv fm_dv_cover_bind.sv)
 VECTOR_SOURCES := $(wildcard rtl/vector/*.sv rtl/common/*.sv rtl/pkg/*.sv) dv/tb/vector/tb_vector.sv \
-	dv/tb/vector/vector_model.svh dv/tb/vector/vector_sequences.svh dv/tb/vector/vector_vlsu_cases.svh
+	dv/tb/vector/vector_model.svh dv/tb/vector/vector_sequences.svh dv/tb/vector/vector_vlsu_cases.svh \
+	dv/tb/vector/vector_fp_reduce_cases.svh $(VECTOR_COVER)
 # Directed runs beside the full one, each selected by the plusarg of its name
 VECTOR_TESTS := masked_hold short_load_run serial_store_fault
 VECTOR_MODEL := dv/model/fm_nlu_model.cpp dv/model/fm_fp_model.cpp
@@ -25,7 +28,7 @@ $(VECTOR_BUILD)/$(1)/Vtb_vector: $(VECTOR_SOURCES) $(VECTOR_MODEL) rtl/vector/ve
 	$(VERILATOR) $(VERILATOR_BINARY) --assert --x-assign unique --x-initial unique \
 		-Wno-fatal --top-module tb_vector $(vector_param_$(1)) --Mdir $(VECTOR_BUILD)/$(1) \
 		-o Vtb_vector -Idv/tb/vector -CFLAGS "-O0 -I$(CURDIR)/dv/model" \
-		-F rtl/common/common.f -F rtl/vector/vector.f dv/tb/vector/tb_vector.sv \
+		-F rtl/common/common.f -F rtl/vector/vector.f dv/tb/vector/tb_vector.sv $(VECTOR_COVER) \
 		$(addprefix $(CURDIR)/,$(VECTOR_MODEL)) > $(VECTOR_BUILD)/$(1)/build.log 2>&1 \
 		|| (tail -40 $(VECTOR_BUILD)/$(1)/build.log; exit 1)
 	$$(MAKE) --no-print-directory -C $(VECTOR_BUILD)/$(1) -f Vtb_vector.mk $(VERILATOR_MAKEFLAGS) $(VECTOR_OPT) \

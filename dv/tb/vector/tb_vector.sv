@@ -617,6 +617,7 @@ module tb_vector;
 
   `include "vector_sequences.svh"
   `include "vector_vlsu_cases.svh"
+  `include "vector_fp_reduce_cases.svh"
 
   initial begin
     int seed;
@@ -648,7 +649,7 @@ module tb_vector;
     check(trace_errors == 0, $sformatf(
           "store trace matches the accepted stores (%0d errors)", trace_errors));
     if (!$test$plusargs("op=") && !$test$plusargs("restart") &&
-        !$test$plusargs("short_load_run")) begin
+        !$test$plusargs("short_load_run") && !$test$plusargs("fp_reduce")) begin
       check(trace_records > 0, "store trace has records");
     end
     $display("vector: %0d passed, %0d failed", passed, failed);

@@ -6,6 +6,15 @@ import "DPI-C" function int unsigned fm_nlu_op(
   input int unsigned scalar
 );
 
+import "DPI-C" function int unsigned fm_fp_reduce(
+  input int unsigned funct6,
+  input int unsigned elements[64],
+  input byte unsigned active[64],
+  input int unsigned count,
+  input int unsigned lanes,
+  input int unsigned scalar
+);
+
 class vector_model;
   int lanes;
   int vlenb;
@@ -164,6 +173,8 @@ class vector_model;
 
     if (opcode == 7'h07 || opcode == 7'h27) begin
       done = memory_op(v);
+    end else if (opcode == 7'h0B && funct6 inside {C0_VFREDSUM, C0_VFREDMAX, C0_VFREDMIN}) begin
+      fp_reduce(v);
     end else if (opcode == 7'h0B) begin
       for (int index = vstart; index < vl; index++) begin
         bit [31:0] a;
@@ -374,6 +385,27 @@ class vector_model;
       else set(vd, index, sew, trunc(result, sew));
     end
     return done;
+  endfunction
+
+  // Floating-point reductions write element 0 of vd unless no element is in the body
+  function void fp_reduce(vinsn_t v);
+    int unsigned elements[64];
+    byte unsigned active_elements[64];
+    bit masked;
+    int vl;
+    masked = !v.insn[25];
+    vl = v.vl;
+    if (vl == 0 || v.vstart >= vl) return;
+    for (int index = 0; index < 64; index++) begin
+      elements[index] = 0;
+      active_elements[index] = 0;
+      if (index < vl) begin
+        elements[index] = get(v.insn[24:20], index, 4);
+        active_elements[index] = (index >= v.vstart) && active(index, masked);
+      end
+    end
+    set(v.insn[11:7], 0, 4, fm_fp_reduce(v.insn[31:26], elements, active_elements, vl, lanes,
+                                         get(v.insn[19:15], 0, 4)));
   endfunction
 
   // Loads and stores, with the element checks of a serialized access

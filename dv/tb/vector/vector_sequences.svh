@@ -940,6 +940,10 @@ task automatic run_all();
     run_serial_store_fault();
     return;
   end
+  if ($test$plusargs("fp_reduce")) begin
+    run_fp_reduce();
+    return;
+  end
   run_sweep();
   if ($test$plusargs("sweep")) begin
     drain();
@@ -980,6 +984,7 @@ task automatic run_all();
     run_indexed_restart(data_bytes, 1'b1);
   end
   run_rates();
+  run_fp_reduce();
   run_reset();
 endtask
 
