@@ -323,6 +323,7 @@ module fm_valu_ctrl
   // vfredsum.vs. Its last group leaves the lane adders FADD_LATENCY cycles
   // after writeback, and only then are the accumulators launched.
   localparam int FSUM_WAIT_W = $clog2(2 * LANES + 1);
+  localparam int IN_FLIGHT_W = $clog2(FSUM_IN_FLIGHT + 1);
 
   logic fsum_query;
   logic reduction_start;
@@ -331,7 +332,8 @@ module fm_valu_ctrl
   logic [SB_ID_W-1:0] fsum_launch_id_r;
   logic [4:0] fsum_launch_vd_r;
   logic [FSUM_WAIT_W-1:0] fsum_age_r;
-  logic [$clog2(FSUM_IN_FLIGHT+1)-1:0] fsum_in_flight_r;
+  logic [IN_FLIGHT_W-1:0] fsum_in_flight_r;
+  logic fsum_writeback;
   logic fsum_valid;
   logic [31:0] fsum_result;
   logic [SB_ID_W-1:0] fsum_id;
@@ -355,7 +357,8 @@ module fm_valu_ctrl
     if (fsum_hold) o_query.valid = 1'b0;
   end
 
-  // Cycles since the last group of the latest vfredsum.vs, saturating
+  // Cycles since the last group of the latest vfredsum.vs, sums in flight
+  // and the launch delay
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fsum_age_r <= FSUM_WAIT_W'(2 * LANES);
@@ -364,15 +367,16 @@ module fm_valu_ctrl
     end else begin
       if (fsum_last_issue) fsum_age_r <= '0;
       else if (32'(fsum_age_r) < 2 * LANES) fsum_age_r <= fsum_age_r + 1'b1;
-      fsum_in_flight_r <= fsum_in_flight_r + (($clog2(FSUM_IN_FLIGHT+1))'(fsum_last_issue)) -
-          (($clog2(FSUM_IN_FLIGHT+1))'(fsum_valid));
-      fsum_launch_r <= {fsum_launch_r[FADD_LATENCY-2:0],
-                        writeback.valid && writeback.last && (writeback_op == ALU_FREDSUM)};
+      fsum_in_flight_r <= fsum_in_flight_r + IN_FLIGHT_W'(fsum_last_issue) -
+          IN_FLIGHT_W'(fsum_valid);
+      fsum_launch_r <= {fsum_launch_r[FADD_LATENCY-2:0], fsum_writeback};
     end
   end
 
+  assign fsum_writeback = writeback.valid && writeback.last && (writeback_op == ALU_FREDSUM);
+
   always_ff @(posedge i_clk) begin
-    if (writeback.valid && writeback.last && (writeback_op == ALU_FREDSUM)) begin
+    if (fsum_writeback) begin
       fsum_launch_id_r <= writeback.id;
       fsum_launch_vd_r <= writeback.vd;
     end
@@ -487,8 +491,7 @@ module fm_valu_ctrl
 
   // The lanes launch a vfredsum.vs only at EW_32
   property p_fsum_word;
-    @(posedge i_clk) disable iff (!i_rst_n)
-        o_issue.valid && fsum_query |-> o_issue.ew == EW_32;
+    @(posedge i_clk) disable iff (!i_rst_n) o_issue.valid && fsum_query |-> o_issue.ew == EW_32;
   endproperty
   assert property (p_fsum_word);
 `endif

@@ -238,7 +238,9 @@ module fm_vbank_arbiter
 
   // A cycle belongs to one tree at most, and only a reduction's last group names a tree
   property p_one_tree_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_tree_slot);
+    @(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        o_tree_slot
+    );
   endproperty
   assert property (p_one_tree_slot);
 

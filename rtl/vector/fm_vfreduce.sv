@@ -15,7 +15,7 @@ module fm_vfreduce
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                                i_valid,
+    input logic                          i_valid,
     input logic [  LANES-1:0][3:0][31:0] i_acc,
     input logic [       31:0]            i_scalar,
     input logic [SB_ID_W-1:0]            i_id,
@@ -34,6 +34,7 @@ module fm_vfreduce
   localparam int PAIRS = VALUES / 2;
   localparam int PAIR_W = $clog2(PAIRS);
   localparam int LEVELS = $clog2(VALUES);
+  localparam int TREE_LATENCY = fsum_tree_latency(LANES);
 
   typedef struct packed {
     logic [31:0]        scalar;
@@ -115,7 +116,7 @@ module fm_vfreduce
   logic [$clog2(FSUM_IN_FLIGHT+1)-1:0] context_count;
   logic unused_count;
 
-  assign unused_count = ^context_count;
+  assign unused_count   = ^context_count;
 
   assign launch_context = '{scalar: i_scalar, id: i_id, vd: i_vd};
 
@@ -210,7 +211,7 @@ module fm_vfreduce
 
   // The tree's latency from launch to the scalar adder's result
   property p_tree_latency;
-    @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(fsum_tree_latency(LANES)) result_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(TREE_LATENCY) result_valid;
   endproperty
   assert property (p_tree_latency);
 `endif

@@ -555,7 +555,9 @@ module fm_vlane
 
   assert property (p_held(
       i_alu.valid,
-      {alu_op_r, alu_ew_r, alu_first_r, alu_group_low_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
+      {
+        alu_op_r, alu_ew_r, alu_first_r, alu_group_low_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r
+      }
   ));
   assert property (p_held(alu_valid_r, alu_result_r));
   assert property (p_held(alu_result_valid_r, alu_write_data_r));
