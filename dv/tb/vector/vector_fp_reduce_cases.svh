@@ -226,7 +226,31 @@ task automatic run_fp_reduce_beside_dots();
   drain();
 endtask
 
+// The specification's example: 2^24, 1, 1, 1, -2^24, 1 and vs1[0] = 0.5 sum
+// to 3.5 with two lanes
+task automatic run_fp_reduce_example();
+  tb_entry table_entry;
+  vinsn_t v;
+  table_entry = new_table(FP_REDUCE_BASE, 4);
+  table_entry.values = '{32'h4B80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'h3F80_0000, 32'hCB80_0000,
+                         32'h3F80_0000, 32'h3F00_0000};
+  v = make(memory_insn(0, 0, 1, 0, 4, 8), 2, 0, 6, 0, FP_REDUCE_BASE, 0);
+  v.serial = needs_serial(v);
+  push_insn(v);
+  v = make(memory_insn(0, 0, 1, 0, 4, 16), 2, 0, 1, 0, FP_REDUCE_BASE + 32'd24, 0);
+  v.serial = needs_serial(v);
+  push_insn(v);
+  push_insn(fp_reduction(C0_VFREDSUM, 1'b0, 20, 8, 16, 0, 6, 0));
+  push_check("vfredsum.vs example of the specification");
+  drain();
+  if (LANES == 2) begin
+    check(lane_vrf[0][40] == 32'h4060_0000, $sformatf(
+          "vfredsum.vs example gives 3.5 with two lanes (%08x)", lane_vrf[0][40]));
+  end
+endtask
+
 task automatic run_fp_reduce();
+  run_fp_reduce_example();
   run_fp_reduce_sweep();
   drain();
   run_fp_reduce_back_to_back();
