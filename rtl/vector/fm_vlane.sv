@@ -89,11 +89,17 @@ module fm_vlane
 
   // Multiply pipe operand registers
   logic mul_valid_r;
-  mul_op_e mul_op_r;
+  logic [5:0] mul_op_r;
   ew_e mul_ew_r;
   logic [31:0] mul_a_r;
   logic [31:0] mul_b_r;
   logic [31:0] mul_c_r;
+  logic int_valid;
+  logic fp_valid;
+  logic int_result_valid;
+  logic [31:0] int_result;
+  logic fp_result_valid;
+  logic [31:0] fp_result;
   logic mul_result_valid;
   logic [31:0] mul_result;
 
@@ -356,7 +362,7 @@ module fm_vlane
 
   always_ff @(posedge mul_clk) begin
     if (i_mul.valid) begin
-      mul_op_r <= mul_op_e'(i_mul.op[2:0]);
+      mul_op_r <= i_mul.op;
       mul_ew_r <= i_mul.ew;
       mul_a_r  <= mul_a_word;
       mul_b_r  <= i_mul.vs1_vector ? mul_b_word : replicate(i_mul.scalar, i_mul.ew);
@@ -364,18 +370,39 @@ module fm_vlane
     end
   end
 
+  // Bit 5 of the operation marks an FP operation, so that only one unit's
+  // stages load for each group
+  assign int_valid = mul_valid_r && !mul_op_r[5];
+  assign fp_valid  = mul_valid_r && mul_op_r[5];
+
   fm_vmul u_mul (
       .i_clk   (mul_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (mul_valid_r),
-      .i_op    (mul_op_r),
+      .i_valid (int_valid),
+      .i_op    (mul_op_e'(mul_op_r[2:0])),
       .i_ew    (mul_ew_r),
       .i_a     (mul_a_r),
       .i_b     (mul_b_r),
       .i_c     (mul_c_r),
-      .o_valid (mul_result_valid),
-      .o_result(mul_result)
+      .o_valid (int_result_valid),
+      .o_result(int_result)
   );
+
+  fm_vfpu u_fpu (
+      .i_clk   (mul_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (fp_valid),
+      .i_op    (fpu_op_e'(mul_op_r[4:0])),
+      .i_a     (mul_a_r),
+      .i_b     (mul_b_r),
+      .i_c     (mul_c_r),
+      .o_valid (fp_result_valid),
+      .o_result(fp_result)
+  );
+
+  // Both units take MUL_STAGES, so at most one has a result in a cycle
+  assign mul_result_valid = int_result_valid || fp_result_valid;
+  assign mul_result = fp_result_valid ? fp_result : int_result;
 
   // Non-linear clock, for an issue or an element anywhere in the unit
   assign nlu_clk_en = i_nlu.valid || i_nlu_in_flight || !i_rst_n;
@@ -461,6 +488,22 @@ module fm_vlane
     @(posedge i_clk) disable iff (!i_rst_n) (i_mul_write.bits != '0) |-> mul_result_valid;
   endproperty
   assert property (p_mul_write_aligned);
+
+  property p_mul_one_result;
+    @(posedge i_clk) disable iff (!i_rst_n) !(int_result_valid && fp_result_valid);
+  endproperty
+  assert property (p_mul_one_result);
+
+  // Each multiply unit returns exactly its own operations
+  property p_int_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) int_valid |-> ##(MUL_STAGES-1) int_result_valid;
+  endproperty
+  assert property (p_int_on_time);
+
+  property p_fp_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) fp_valid |-> ##(MUL_STAGES-1) fp_result_valid;
+  endproperty
+  assert property (p_fp_on_time);
 
   property p_nlu_write_aligned;
     @(posedge i_clk) disable iff (!i_rst_n)
