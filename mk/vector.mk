@@ -9,6 +9,7 @@ VECTOR_SOURCES := $(wildcard rtl/vector/*.sv rtl/common/*.sv rtl/pkg/*.sv) dv/tb
 # Directed runs beside the full one, each selected by the plusarg of its name
 VECTOR_TESTS := masked_hold short_load_run serial_store_fault
 VECTOR_MODEL := dv/model/fm_nlu_model.cpp dv/model/fm_fp_model.cpp
+VECTOR_SOURCES += dv/tb/vector/vector_fp_cases.svh
 
 TEST_TARGETS += test-vector
 

@@ -616,6 +616,7 @@ module tb_vector;
   end
 
   `include "vector_sequences.svh"
+  `include "vector_fp_cases.svh"
   `include "vector_vlsu_cases.svh"
 
   initial begin

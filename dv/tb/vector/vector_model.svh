@@ -1,5 +1,13 @@
 // Reference semantics of the vector subset, element by element
 
+import "DPI-C" function int unsigned fm_fp_element(
+  input int unsigned funct6,
+  input int unsigned cvt,
+  input int unsigned vs2,
+  input int unsigned op1,
+  input int unsigned vd
+);
+
 import "DPI-C" function int unsigned fm_nlu_op(
   input int unsigned funct6,
   input int unsigned vs2_elem,
@@ -192,6 +200,8 @@ class vector_model;
           if (product > high) product = high;
           if (product < low) product = low;
           result = 32'(product);
+        end else if (funct6[5:4] == 2'b10) begin
+          result = fm_fp_element(funct6, vs1, a, b, get(vd, index, 4));
         end else begin
           result = fm_nlu_op(funct6, a, v.rs1);
         end

@@ -922,6 +922,10 @@ task automatic run_all();
     run_abort_then_plain();
     return;
   end
+  if ($test$plusargs("fp")) begin
+    run_fp();
+    return;
+  end
   if ($test$plusargs("vlsu_rates")) begin
     run_vlsu_rates();
     run_follow_after_drain();
@@ -981,6 +985,7 @@ task automatic run_all();
   end
   run_rates();
   run_reset();
+  run_fp();
 endtask
 
 // Issue rates and the softmax figure
