@@ -1,15 +1,5 @@
 // Floating-point element-wise, conversion, dot-product and NLU cases
 
-localparam bit [5:0] C0_FADD = 6'h20;
-localparam bit [5:0] C0_FMUL = 6'h22;
-localparam bit [5:0] C0_FMACC = 6'h25;
-localparam bit [5:0] C0_FDOT2 = 6'h26;
-localparam bit [5:0] C0_FDOT4_E4M3 = 6'h27;
-localparam bit [5:0] C0_FDOT4_E5M2 = 6'h28;
-localparam bit [5:0] C0_FCVT = 6'h29;
-localparam bit [5:0] C0_FEXP = 6'h30;
-localparam bit [5:0] C0_FGELU = 6'h34;
-
 // Operations by kind: 0 to 8 are funct6 0x20 to 0x28, 9 is vfcvt.v, 10 to 14
 // are the NLU instructions 0x30 to 0x34
 localparam int FP_KINDS = 15;
@@ -71,7 +61,7 @@ function automatic bit [31:0] fp_value();
 endfunction
 
 // Fresh FP values in v8 to v31 and random bits in v0, through loads
-function automatic void fp_fill();
+function automatic void fp_pool_fill();
   bit [31:0] base;
   int words;
   tb_entry pool;
@@ -126,14 +116,14 @@ function automatic void random_fp_op(int kind, int lmul_log_in = -1, int masked_
   if ($urandom_range(3) == 0) regs[0] = regs[1];
   rs1 = fp_value();
   if (kind <= 8) begin
-    insn = custom0(6'h20 + 6'(kind), !masked, regs[1], form ? $urandom_range(31) : regs[2],
+    insn = custom0(C0_VFADD + 6'(kind), !masked, regs[1], form ? $urandom_range(31) : regs[2],
                    form ? 3'b100 : 3'b000, regs[0]);
   end else if (kind == 9) begin
-    insn = custom0(C0_FCVT, !masked, regs[1], $urandom_range(7), 3'b010, regs[0]);
+    insn = custom0(C0_VFCVT, !masked, regs[1], $urandom_range(7), 3'b010, regs[0]);
   end else if (kind == 12 || kind == 14) begin
-    insn = custom0(6'h30 + 6'(kind - 10), !masked, regs[1], 0, 3'b010, regs[0]);
+    insn = custom0(C0_VFEXP + 6'(kind - 10), !masked, regs[1], 0, 3'b010, regs[0]);
   end else begin
-    insn = custom0(6'h30 + 6'(kind - 10), !masked, regs[1], $urandom_range(31), 3'b100, regs[0]);
+    insn = custom0(C0_VFEXP + 6'(kind - 10), !masked, regs[1], $urandom_range(31), 3'b100, regs[0]);
   end
   push_insn(make(insn, 2, lmul_log, vl, vstart, rs1, 0));
 endfunction
@@ -147,7 +137,7 @@ function automatic void run_fp_sweep();
       if (form == 1 && kind >= 9) continue;
       for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
         for (int masked = 0; masked < 2; masked++) begin
-          if (count % 32 == 0) fp_fill();
+          if (count % 32 == 0) fp_pool_fill();
           random_fp_op(kind, lmul_log, masked, form);
           count++;
           if (count % 8 == 0) push_check($sformatf("FP sweep step %0d (kind %0d)", count, kind));
@@ -160,18 +150,18 @@ endfunction
 
 // Exact cancellation, and dot products that accumulate through vd back to back
 function automatic void run_fp_directed();
-  fp_fill();
+  fp_pool_fill();
   for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
-    push_insn(make(custom0(6'h21, 1'b1, 8, 8, 3'b000, 16), 2, lmul_log, vlmax(2, lmul_log), 0, 0, 0
+    push_insn(make(custom0(C0_VFSUB, 1'b1, 8, 8, 3'b000, 16), 2, lmul_log, vlmax(2, lmul_log), 0, 0, 0
               ));
-    push_insn(make(custom0(C0_FADD, 1'b0, 8, 16, 3'b000, 24), 2, lmul_log, vlmax(2, lmul_log), 0,
+    push_insn(make(custom0(C0_VFADD, 1'b0, 8, 16, 3'b000, 24), 2, lmul_log, vlmax(2, lmul_log), 0,
                    0, 0));
   end
   push_check("FP cancellation");
-  fp_fill();
+  fp_pool_fill();
   for (int step = 0; step < 24; step++) begin
     bit [5:0] funct6;
-    funct6 = (step % 3 == 0) ? C0_FDOT2 : (step % 3 == 1) ? C0_FDOT4_E4M3 : C0_FDOT4_E5M2;
+    funct6 = (step % 3 == 0) ? C0_VFDOT2 : (step % 3 == 1) ? C0_VFDOT4_E4M3 : C0_VFDOT4_E5M2;
     push_insn(make(custom0(funct6, 1'b1, 8 + step % 4, 12 + step % 4, (step % 5 == 0) ? 3'b100 :
                            3'b000, 24 + step % 2), 2, 0, vlmax(2, 0), 0, fp_value(), 0));
   end
@@ -187,24 +177,24 @@ function automatic void run_fp_chain();
     int vl;
     lmul_log = round % 3;
     vl = vlmax(2, lmul_log) - ((round == 3) ? 3 : 0);
-    fp_fill();
+    fp_pool_fill();
 
     // Load, multiply, add, round to BF16, widen back with a shift, dot product, store
     push_insn(make(memory_insn(0, 0, 1, 0, 4, 8), 2, lmul_log, vl, 0, base, 0));
-    push_insn(make(custom0(C0_FMUL, 1'b1, 8, 16, 3'b000, 12), 2, lmul_log, vl, 0, 0, 0));
-    push_insn(make(custom0(C0_FADD, 1'b1, 12, 0, 3'b100, 12), 2, lmul_log, vl, 0, fp_value(), 0));
-    push_insn(make(custom0(C0_FCVT, 1'b1, 12, 0, 3'b010, 20), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFMUL, 1'b1, 8, 16, 3'b000, 12), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFADD, 1'b1, 12, 0, 3'b100, 12), 2, lmul_log, vl, 0, fp_value(), 0));
+    push_insn(make(custom0(C0_VFCVT, 1'b1, 12, 0, 3'b010, 20), 2, lmul_log, vl, 0, 0, 0));
     push_insn(make(opv(6'b100101, 1'b1, 20, 16, OPIVI, 20), 2, lmul_log, vl, 0, 0, 0));
-    push_insn(make(custom0(C0_FDOT2, 1'b0, 20, 16, 3'b000, 24), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFDOT2, 1'b0, 20, 16, 3'b000, 24), 2, lmul_log, vl, 0, 0, 0));
     push_insn(make(memory_insn(1, 0, 1, 0, 4, 24), 2, lmul_log, vl, 0, base + 32'h200, 0));
     push_check($sformatf("FP chain through loads, ALU and both multiply units, round %0d", round));
 
     // NLU exponential into a multiply, conversion to E4M3, FP8 dot product
-    push_insn(make(custom0(C0_FEXP, 1'b1, 8, 0, 3'b100, 12), 2, lmul_log, vl, 0, fp_value(), 0));
-    push_insn(make(custom0(C0_FMUL, 1'b1, 12, 16, 3'b000, 20), 2, lmul_log, vl, 0, 0, 0));
-    push_insn(make(custom0(C0_FCVT, 1'b1, 20, 2, 3'b010, 12), 2, lmul_log, vl, 0, 0, 0));
-    push_insn(make(custom0(C0_FDOT4_E4M3, 1'b1, 12, 28, 3'b000, 24), 2, lmul_log, vl, 0, 0, 0));
-    push_insn(make(custom0(C0_FGELU, 1'b0, 24, 0, 3'b010, 24), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFEXP, 1'b1, 8, 0, 3'b100, 12), 2, lmul_log, vl, 0, fp_value(), 0));
+    push_insn(make(custom0(C0_VFMUL, 1'b1, 12, 16, 3'b000, 20), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFCVT, 1'b1, 20, 2, 3'b010, 12), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFDOT4_E4M3, 1'b1, 12, 28, 3'b000, 24), 2, lmul_log, vl, 0, 0, 0));
+    push_insn(make(custom0(C0_VFGELU, 1'b0, 24, 0, 3'b010, 24), 2, lmul_log, vl, 0, 0, 0));
     push_check($sformatf("FP chain through the NLU, round %0d", round));
 
     // Integer and FP operations alternating in the multiply pipe, on shared registers
@@ -213,19 +203,19 @@ function automatic void run_fp_chain();
       vd = 8 + 4 * (step % 3);
       case (step % 4)
         0: push_insn(make(opv(6'b100101, 1'b1, 16, 20, OPMVV, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
-        1: push_insn(make(custom0(C0_FMACC, 1'b1, 16, 20, 3'b000, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
+        1: push_insn(make(custom0(C0_VFMACC, 1'b1, 16, 20, 3'b000, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
         2: push_insn(make(custom0(6'h00, 1'b1, 16, 20, 3'b000, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
         default:
-        push_insn(make(custom0(C0_FCVT, 1'b1, vd, 7, 3'b010, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
+        push_insn(make(custom0(C0_VFCVT, 1'b1, vd, 7, 3'b010, vd), 2, 0, vlmax(2, 0), 0, 0, 0));
       endcase
     end
     push_check($sformatf("integer and FP multiply-pipe operations interleaved, round %0d", round));
 
     // A conversion stream beside an exponential stream
     for (int step = 0; step < 8; step++) begin
-      push_insn(make(custom0(C0_FCVT, 1'b1, 8 + step % 4, step % 8, 3'b010, 16 + step % 4), 2, 0,
+      push_insn(make(custom0(C0_VFCVT, 1'b1, 8 + step % 4, step % 8, 3'b010, 16 + step % 4), 2, 0,
                      vlmax(2, 0), 0, 0, 0));
-      push_insn(make(custom0(C0_FEXP, 1'b1, 24 + step % 4, 0, 3'b100, 28 + step % 4), 2, 0,
+      push_insn(make(custom0(C0_VFEXP, 1'b1, 24 + step % 4, 0, 3'b100, 28 + step % 4), 2, 0,
                      vlmax(2, 0), 0, fp_value(), 0));
     end
     push_check($sformatf("conversions beside exponentials, round %0d", round));
@@ -239,10 +229,10 @@ task automatic run_fp_chain_timing();
   localparam int GROUPS = 16;
   int late;
   drain();
-  fp_fill();
+  fp_pool_fill();
   push_check("FP values for the chaining bound");
   drain();
-  push_insn(make(custom0(C0_FMUL, 1'b1, 16, 10, 3'b100, 8), 2, 3, vlmax(2, 3), 0, 32'h3FC0_0000, 0
+  push_insn(make(custom0(C0_VFMUL, 1'b1, 16, 10, 3'b100, 8), 2, 3, vlmax(2, 3), 0, 32'h3FC0_0000, 0
             ));
   push_insn(make(opv(6'b000111, 1'b1, 8, 0, OPIVX, 8), 2, 3, vlmax(2, 3), 0, 0, 0));
   watch_issues(GROUPS, GROUPS);
@@ -268,7 +258,7 @@ function automatic void run_fp_random(int length, string name);
   pool_high = 31;
   for (int step = 0; step < length; step++) begin
     int pick;
-    if (step % 60 == 0) fp_fill();
+    if (step % 60 == 0) fp_pool_fill();
     pick = $urandom_range(9);
     if (pick < 6) begin
       random_fp_op($urandom_range(FP_KINDS - 1));
