@@ -14,6 +14,8 @@ fm_vfpu_fma.sv
 fm_vfpu_dot2.sv
 fm_vfpu_convert.sv
 fm_vfpu.sv
+fm_nlu_fp_front.sv
+fm_nlu_bf16_round.sv
 fm_nlu.sv
 fm_vlane.sv
 fm_vlsu_check.sv
