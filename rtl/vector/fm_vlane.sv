@@ -77,6 +77,7 @@ module fm_vlane
   alu_op_e alu_op_r;
   ew_e alu_ew_r;
   logic alu_first_r;
+  logic [1:0] alu_group_low_r;
   logic [31:0] alu_a_r;
   logic [31:0] alu_b_r;
   logic [3:0] alu_active_r;
@@ -87,13 +88,29 @@ module fm_vlane
   logic [31:0] alu_write_data_r;
   logic [3:0][31:0] red_acc_r;
 
+  // FP32 sum adder of the reduction accumulators
+  logic red_step;
+  logic fsum_group;
+  logic fsum_valid;
+  logic [31:0] fsum_previous;
+  logic fsum_return;
+  logic [31:0] fsum_result;
+  logic [FADD_LATENCY-1:0] fsum_pending_r;
+  logic [FADD_LATENCY-1:0][1:0] fsum_slot_r;
+
   // Multiply pipe operand registers
   logic mul_valid_r;
-  mul_op_e mul_op_r;
+  logic [5:0] mul_op_r;
   ew_e mul_ew_r;
   logic [31:0] mul_a_r;
   logic [31:0] mul_b_r;
   logic [31:0] mul_c_r;
+  logic int_valid;
+  logic fp_valid;
+  logic int_result_valid;
+  logic [31:0] int_result;
+  logic fp_result_valid;
+  logic [31:0] fp_result;
   logic mul_result_valid;
   logic [31:0] mul_result;
 
@@ -187,10 +204,10 @@ module fm_vlane
   assign o_lsu_data = port_data[i_lsu_raddr_data[0]][READ_STORE];
   assign o_lsu_index = port_data[i_lsu_raddr_index[0]][READ_B];
 
-  // ALU clock, for an issue or a group in execute
+  // ALU clock, for an issue, a group in execute or a sum in the adder
   //
   // Forced on in reset because the reset is synchronous.
-  assign alu_clk_en = i_alu.valid || alu_valid_r || !i_rst_n;
+  assign alu_clk_en = i_alu.valid || alu_valid_r || (fsum_pending_r != '0) || !i_rst_n;
 
   fm_clock_gate u_alu_gate (
       .i_clk    (i_clk),
@@ -213,6 +230,7 @@ module fm_vlane
       alu_op_r <= alu_op_e'(i_alu.op);
       alu_ew_r <= i_alu.ew;
       alu_first_r <= i_alu.first;
+      alu_group_low_r <= i_alu.group_low;
       alu_a_r <= alu_a_word;
       alu_b_r <= i_alu.vs1_vector ? alu_b_word : replicate(i_alu.scalar, i_alu.ew);
       alu_active_r <= i_alu_active;
@@ -303,8 +321,49 @@ module fm_vlane
   end
 
   // Reduction accumulators, one per element slot, 32 bits wide
+  //
+  // vfredsum.vs sends group g through the adder into accumulator g mod 4, so
+  // the sum of a group is back by the time that accumulator's next group
+  // arrives. It may be back in that very cycle, and is then bypassed.
+  assign red_step = alu_valid_r &&
+      (alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM], ALU_FREDMAX, ALU_FREDMIN});
+  assign fsum_group = alu_valid_r && (alu_op_r == ALU_FREDSUM);
+  assign fsum_valid = fsum_group && alu_active_r[0];
+
+  always_comb begin
+    fsum_previous = red_acc_r[alu_group_low_r];
+    if (fsum_return && fsum_slot_r[FADD_LATENCY-1] == alu_group_low_r) fsum_previous = fsum_result;
+    if (alu_first_r) fsum_previous = FSUM_IDENTITY;
+  end
+
+  fm_vfadd u_fsum (
+      .i_clk  (alu_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(fsum_valid),
+      .i_a    (fsum_previous),
+      .i_b    (alu_a_r),
+      .o_valid(fsum_return),
+      .o_sum  (fsum_result)
+  );
+
+  // Accumulator of each sum in the adder
   always_ff @(posedge alu_clk) begin
-    if (alu_valid_r && alu_op_r inside {[ALU_REDSUM : ALU_WREDSUM]}) begin
+    if (!i_rst_n) begin
+      fsum_pending_r <= '0;
+    end else begin
+      fsum_pending_r <= {fsum_pending_r[FADD_LATENCY-2:0], fsum_valid};
+    end
+  end
+
+  always_ff @(posedge alu_clk) begin
+    if (fsum_valid) fsum_slot_r[0] <= alu_group_low_r;
+    for (int stage = 1; stage < FADD_LATENCY; stage++) begin
+      if (fsum_pending_r[stage-1]) fsum_slot_r[stage] <= fsum_slot_r[stage-1];
+    end
+  end
+
+  always_ff @(posedge alu_clk) begin
+    if (red_step) begin
       red_op_e red_op;
       logic is_signed;
       red_op = red_op_of(alu_op_r);
@@ -330,6 +389,9 @@ module fm_vlane
         endcase
         red_acc_r[slot] <= slot_active ? red_combine(red_op, previous, element) : previous;
       end
+    end else begin
+      if (fsum_group && alu_first_r) red_acc_r <= {4{FSUM_IDENTITY}};
+      if (fsum_return) red_acc_r[fsum_slot_r[FADD_LATENCY-1]] <= fsum_result;
     end
   end
 
@@ -356,7 +418,7 @@ module fm_vlane
 
   always_ff @(posedge mul_clk) begin
     if (i_mul.valid) begin
-      mul_op_r <= mul_op_e'(i_mul.op[2:0]);
+      mul_op_r <= i_mul.op;
       mul_ew_r <= i_mul.ew;
       mul_a_r  <= mul_a_word;
       mul_b_r  <= i_mul.vs1_vector ? mul_b_word : replicate(i_mul.scalar, i_mul.ew);
@@ -364,18 +426,39 @@ module fm_vlane
     end
   end
 
+  // Bit 5 of the operation marks an FP operation, so that only one unit's
+  // stages load for each group
+  assign int_valid = mul_valid_r && !mul_op_r[5];
+  assign fp_valid  = mul_valid_r && mul_op_r[5];
+
   fm_vmul u_mul (
       .i_clk   (mul_clk),
       .i_rst_n (i_rst_n),
-      .i_valid (mul_valid_r),
-      .i_op    (mul_op_r),
+      .i_valid (int_valid),
+      .i_op    (mul_op_e'(mul_op_r[2:0])),
       .i_ew    (mul_ew_r),
       .i_a     (mul_a_r),
       .i_b     (mul_b_r),
       .i_c     (mul_c_r),
-      .o_valid (mul_result_valid),
-      .o_result(mul_result)
+      .o_valid (int_result_valid),
+      .o_result(int_result)
   );
+
+  fm_vfpu u_fpu (
+      .i_clk   (mul_clk),
+      .i_rst_n (i_rst_n),
+      .i_valid (fp_valid),
+      .i_op    (fpu_op_e'(mul_op_r[4:0])),
+      .i_a     (mul_a_r),
+      .i_b     (mul_b_r),
+      .i_c     (mul_c_r),
+      .o_valid (fp_result_valid),
+      .o_result(fp_result)
+  );
+
+  // Both units take MUL_STAGES, so at most one has a result in a cycle
+  assign mul_result_valid = int_result_valid || fp_result_valid;
+  assign mul_result = fp_result_valid ? fp_result : int_result;
 
   // Non-linear clock, for an issue or an element anywhere in the unit
   assign nlu_clk_en = i_nlu.valid || i_nlu_in_flight || !i_rst_n;
@@ -430,7 +513,7 @@ module fm_vlane
 
   // Fields of the shared issue structs that this lane does not use
   logic unused_issue;
-  assign unused_issue = ^{i_lsu_raddr_data[VADDR_W-1:1], i_lsu_raddr_index[VADDR_W-1:1], i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_nlu.raddr_b,
+  assign unused_issue = ^{i_lsu_raddr_data[VADDR_W-1:1], i_lsu_raddr_index[VADDR_W-1:1], i_alu.raddr_c, i_alu.step, i_mul.first, i_mul.step, i_mul.group_low, i_nlu.raddr_b, i_nlu.group_low,
                           i_nlu.vs1_vector, i_nlu.first, nlu_result_tag[0]};
 
 `ifndef SYNTHESIS
@@ -461,6 +544,22 @@ module fm_vlane
     @(posedge i_clk) disable iff (!i_rst_n) (i_mul_write.bits != '0) |-> mul_result_valid;
   endproperty
   assert property (p_mul_write_aligned);
+
+  property p_mul_one_result;
+    @(posedge i_clk) disable iff (!i_rst_n) !(int_result_valid && fp_result_valid);
+  endproperty
+  assert property (p_mul_one_result);
+
+  // Each multiply unit returns exactly its own operations
+  property p_int_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) int_valid |-> ##(MUL_STAGES-1) int_result_valid;
+  endproperty
+  assert property (p_int_on_time);
+
+  property p_fp_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) fp_valid |-> ##(MUL_STAGES-1) fp_result_valid;
+  endproperty
+  assert property (p_fp_on_time);
 
   property p_nlu_write_aligned;
     @(posedge i_clk) disable iff (!i_rst_n)
@@ -498,19 +597,37 @@ module fm_vlane
   endproperty
 
   assert property (p_held(
-      i_alu.valid, {alu_op_r, alu_ew_r, alu_first_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r}
+      i_alu.valid,
+      {
+        alu_op_r, alu_ew_r, alu_first_r, alu_group_low_r, alu_a_r, alu_b_r, alu_active_r, alu_mask_r
+      }
   ));
   assert property (p_held(alu_valid_r, alu_result_r));
   assert property (p_held(alu_result_valid_r, alu_write_data_r));
   assert property (p_held(i_mul.valid, {mul_op_r, mul_ew_r, mul_a_r, mul_b_r, mul_c_r}));
   assert property (p_held(i_nlu.valid, {nlu_op_r, nlu_operand_r, nlu_scalar_r, nlu_tag_r}));
 
-  // The reduction tree reads the accumulators after the last group
-  assert property (p_held(alu_valid_r, red_acc_r));
+  // The reduction tree reads the accumulators after the last group or sum
+  assert property (p_held(alu_valid_r || fsum_return, red_acc_r));
+  assert property (p_held(fsum_valid || (fsum_pending_r != '0), fsum_slot_r));
+
+  // A sum leaves the adder FADD_LATENCY cycles after it entered
+  property p_fsum_on_time;
+    @(posedge i_clk) disable iff (!i_rst_n) fsum_return == fsum_pending_r[FADD_LATENCY-1];
+  endproperty
+  assert property (p_fsum_on_time);
+
+  // A new reduction starts only once the sums of the one before have left the adder
+  property p_fsum_drained;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        (red_step || (fsum_group && alu_first_r)) |-> (fsum_pending_r == '0) && !fsum_return;
+  endproperty
+  assert property (p_fsum_drained);
 
   // A gated pipe holds no valid stage and gets no issue
   property p_alu_gated_idle;
-    @(posedge i_clk) disable iff (!i_rst_n) !alu_clk_en |-> !i_alu.valid && !alu_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        !alu_clk_en |-> !i_alu.valid && !alu_valid_r && !fsum_return;
   endproperty
   assert property (p_alu_gated_idle);
 

@@ -922,6 +922,10 @@ task automatic run_all();
     run_abort_then_plain();
     return;
   end
+  if ($test$plusargs("fp")) begin
+    run_fp();
+    return;
+  end
   if ($test$plusargs("vlsu_rates")) begin
     run_vlsu_rates();
     run_follow_after_drain();
@@ -938,6 +942,10 @@ task automatic run_all();
   end
   if ($test$plusargs("serial_store_fault")) begin
     run_serial_store_fault();
+    return;
+  end
+  if ($test$plusargs("fp_reduce")) begin
+    run_fp_reduce();
     return;
   end
   run_sweep();
@@ -980,7 +988,9 @@ task automatic run_all();
     run_indexed_restart(data_bytes, 1'b1);
   end
   run_rates();
+  run_fp_reduce();
   run_reset();
+  run_fp();
 endtask
 
 // Issue rates and the softmax figure
