@@ -266,8 +266,9 @@ module fm_core_vdecode
           illegal = (form != FORM_IVV) && (form != FORM_IVX);
           C0_VFCVT: illegal = (form != FORM_MVV) || (vs1[4:3] != 2'd0);
           C0_VFREDSUM, C0_VFREDMAX, C0_VFREDMIN: begin
-            illegal   = (form != FORM_IVV);
+            illegal = (form != FORM_IVV);
             reduction = 1'b1;
+            o_info.needs_vstart0 = 1'b1;
           end
           C0_VFEXP, C0_VFRECMUL, C0_VFRSQRTMUL: illegal = (form != FORM_IVX);
           C0_VFRSQRT, C0_VFGELU: illegal = (form != FORM_MVV) || (vs1 != 5'd0);

@@ -114,11 +114,13 @@ main:
   c0 0x29, 1, 16, 5, FORM_UNARY, 28
   fm_check s9, 42, 8
 
-  # A reduction after a non-zero vstart is legal
+  # A reduction after a non-zero vstart is illegal, as for the integer reductions
   vsetvli t0, a0, e32, m1, ta, ma
   csrwi vstart, 1
   c0 0x2c, 1, 4, 3, FORM_VV, 1
-  fm_check s9, 42, 9
+  c0 0x2d, 1, 4, 3, FORM_VV, 1
+  c0 0x2e, 0, 4, 3, FORM_VV, 0
+  fm_check s9, 45, 9
   csrw vstart, zero
 
   mv ra, s11
