@@ -33,6 +33,9 @@ TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
 TOP_TESTS_RULES := register_rules access_map icache_code pmp_user barrier_rules nlu_corners
+TOP_TESTS_FP := fp_gemm8 fp_gemm16 fp_softmax fp_layernorm fp_gelu fp_convert fp_chain fp_rules fp_interrupt \
+	fp_debug_halt fp_reduce fp_nlu_convert fp_nlu_corners fp_rate
+TOP_TESTS_FP_LARGE := fp_gemm8_target
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -42,6 +45,7 @@ TOP_TESTS_COMMON += $(TOP_TESTS_START)
 TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
 TOP_TESTS_COMMON += $(TOP_TESTS_RULES)
+TOP_TESTS_COMMON += $(TOP_TESTS_FP)
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
 
@@ -61,16 +65,23 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
 	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
 	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset \
-	qchannel_drain_limit irq_set_clear counters_wrap gating_test_enable $(TOP_TESTS_RULES)
+	qchannel_drain_limit irq_set_clear counters_wrap gating_test_enable $(TOP_TESTS_RULES) \
+	fp_gelu fp_convert fp_rules fp_nlu_corners fp_interrupt fp_debug_halt
 # The lane request timing of one vector unit and the AXI bridge's limits are
 # the same in both builds, so these too run on the large build only in
 # make test-top-release
 TOP_TESTS_SAME_PER_BUILD := vlsu_timing axi_outstanding
+# fp_gemm8_target runs the FP8 GEMM program with every check of fp_gemm8 on
+# the large build, and a conversion stream beside the NLU loads each lane as
+# in the small build, so their large-build runs wait for make test-top-release
+TOP_TESTS_FP_RELEASE := fp_gemm8 fp_nlu_convert
 TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
 TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
-TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
+TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(TOP_TESTS_FP_LARGE) \
+	$(addprefix random_,$(TOP_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_large))
-TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(TOP_TESTS_SAME_PER_BUILD) $(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large)) \
+TOP_TESTS_RELEASE_large := $(TOP_TESTS_SAME_PER_CLUSTER) $(TOP_TESTS_SAME_PER_BUILD) $(TOP_TESTS_FP_RELEASE) \
+	$(addprefix random_,$(TOP_RELEASE_RANDOM_SEEDS_large)) \
 	$(addprefix random_errors_,$(TOP_RELEASE_ERROR_SEEDS_large))
 TOP_TESTS_large := $(filter-out $(TOP_TESTS_RELEASE_large),$(TOP_TESTS_ALL_large))
 
@@ -97,6 +108,9 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_TESTS_RULES)))
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf axi_outstanding.elf)
+TOP_FP_PROGRAMS := fp_gemm8 fp_gemm16 fp_softmax fp_layernorm fp_gelu fp_convert fp_chain fp_rules fp_stream fp_reduce \
+	fp_nlu_convert fp_nlu_corners fp_rate
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_FP_PROGRAMS)))
 TOP_RANDOM_ELFS := $(sort $(foreach seed,$(TOP_RANDOM_SEEDS_large) $(TOP_RANDOM_SEEDS_small), \
 	$(TOP_BUILD)/random/random_$(seed).elf) $(foreach seed,$(TOP_ERROR_SEEDS_large) $(TOP_ERROR_SEEDS_small), \
 	$(TOP_BUILD)/random/random_errors_$(seed).elf))

@@ -1,4 +1,4 @@
-// Top-level vector tests: the RVV subset and custom-0 on two clusters at once
+// Top-level vector tests: the RVV subset, custom-0 and the FP instructions on two clusters at once
 #include "fm_test_util.h"
 
 namespace fmh {
@@ -102,6 +102,18 @@ const RegisterTests registered({
     {"vector_chain", false,
      [](Sim &sim, const Options &options) {
        return run_vector_program(sim, options, "top/vector_chain", 0, 1000000);
+     }},
+    {"fp_chain", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/fp_chain", 0, 1500000);
+     }},
+    {"fp_reduce", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/fp_reduce", 0, 2000000);
+     }},
+    {"fp_nlu_convert", false,
+     [](Sim &sim, const Options &options) {
+       return run_vector_program(sim, options, "top/fp_nlu_convert", 0, 1000000);
      }},
 });
 
