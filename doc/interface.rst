@@ -891,8 +891,11 @@ extension is:
 
 Any other vector encoding raises an illegal-instruction exception in the
 core, as does an instruction whose register groups are misaligned for
-LMUL or overlap in a way RVV reserves. Tail and masked-off elements are
-left undisturbed, whatever ``vta`` and ``vma`` say.
+LMUL or overlap in a way RVV reserves. This includes every floating-point
+instruction of RVV (the OPFVV and OPFVF encodings, ``funct3`` ``001`` and
+``101`` of OP-V). Floating-point arithmetic is done only by the custom-0
+instructions in Floating-point instructions below. Tail and masked-off
+elements are left undisturbed, whatever ``vta`` and ``vma`` say.
 
 A vector memory access that can fault is executed serially. The first
 faulting element stops it: elements before it are written, none after it,
@@ -984,7 +987,8 @@ OP-V.
    * - 24:20
      - ``vs2``
    * - 19:15
-     - ``vs1`` or ``rs1``, zero for the unary instructions
+     - ``vs1`` or ``rs1``, zero for the unary instructions except
+       ``vfcvt.v``, where it selects the conversion
    * - 14:12
      - ``funct3``: ``000`` for ``.vv``, ``100`` for ``.vx``, ``010`` for
        unary
@@ -1037,6 +1041,411 @@ OP-V.
 
 A custom instruction executed with another SEW than its table entry raises
 an illegal-instruction exception.
+
+The floating-point custom instructions, ``funct6`` ``100000`` to ``110100``,
+are given in the next section.
+
+Floating-point instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The floating-point instructions compute in FP32 on 32-bit elements. Weights
+and activations are kept as BF16 or FP8 codes, packed two or four to a word
+along the reduction dimension as the INT8 kernels pack their bytes. The dot
+products multiply the narrow codes and accumulate in FP32, and ``vfcvt.v``
+converts between FP32 and the narrow formats. Every instruction needs
+SEW 32. Masking, tail elements and ``vstart`` follow the other element-wise
+instructions, and the reductions follow the integer reductions.
+
+The scalar core has no floating-point unit. A scalar floating-point operand
+is the FP32 bit pattern in ``x[rs1]``. A ``.vx`` form reads all 32 bits of
+``x[rs1]``, which the dot products take as two BF16 or four FP8 codes in the
+same layout as a vector element. There is no rounding-mode CSR and there are
+no exception flags. Like every vector instruction, these need ``mstatus.VS``
+to be on, and they depend on nothing else in ``mstatus``.
+
+Formats
+^^^^^^^
+
+.. list-table:: Floating-point formats
+   :header-rows: 1
+
+   * - Format
+     - Sign, exponent, fraction bits
+     - Bias
+     - Largest finite value
+     - Infinities
+     - NaN codes
+     - Canonical NaN
+   * - FP32
+     - 1, 8, 23
+     - 127
+     - (2 - 2^-23) x 2^127 (``0x7F7F_FFFF``)
+     - ``0x7F80_0000``, ``0xFF80_0000``
+     - exponent 255, fraction nonzero
+     - ``0x7FC0_0000``
+   * - BF16
+     - 1, 8, 7
+     - 127
+     - (2 - 2^-7) x 2^127 (``0x7F7F``)
+     - ``0x7F80``, ``0xFF80``
+     - exponent 255, fraction nonzero
+     - ``0x7FC0``
+   * - E4M3
+     - 1, 4, 3
+     - 7
+     - 448 (``0x7E``)
+     - none
+     - ``0x7F``, ``0xFF``
+     - ``0x7F``
+   * - E5M2
+     - 1, 5, 2
+     - 15
+     - 57344 (``0x7B``)
+     - ``0x7C``, ``0xFC``
+     - ``0x7D`` to ``0x7F``, ``0xFD`` to ``0xFF``
+     - ``0x7E``
+
+BF16 is the upper half of FP32. E4M3 and E5M2 are the OCP 8-bit
+floating-point formats (OFP8). E4M3 uses its top exponent for numbers as
+well, so only ``S.1111.111`` is NaN and the largest value is
+``S.1111.110``.
+
+FP32 and BF16 subnormal inputs are read as zero of the same sign, by every
+instruction (``vfmin``, ``vfmax``, the conversions and the reductions
+included), and no instruction produces an FP32 or BF16 subnormal. FP8
+subnormals are exact on input and are produced by the conversions. The
+smallest positive FP8 values are 2^-9 in E4M3 and 2^-16 in E5M2 (code
+``0x01``).
+
+Rounding and special values
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every result, and each of the two steps of ``vfdot2``, is the exact result
+of its operation rounded once, to nearest with ties to even. The NLU
+instructions form their results by their own steps, given in Non-linear
+unit. An FP32 or BF16 result is formed in three steps:
+
+#. The exact value is rounded to 24 (FP32) or 8 (BF16) significant bits as
+   if the exponent had no limit.
+#. If the rounded magnitude is 2^128 or more, the result is an infinity
+   with the sign of the exact value.
+#. If the rounded magnitude is below 2^-126, the smallest normal, the
+   result is a zero with the sign of the exact value. Otherwise it is the
+   rounded value.
+
+Tininess is thus judged after rounding, with an unbounded exponent. A value
+that rounds up to 2^-126 is kept, and a value whose rounding stays below
+2^-126 becomes zero even where IEEE 754 rounding at subnormal precision
+would reach 2^-126. For example, ``vfmacc`` with ``vd[i]`` = 2^-126
+(``0x0080_0000``), ``vs1[i]`` = 2^-100 (``0x0D80_0000``) and
+``vs2[i]`` = -2^-51 (``0xA600_0000``) has the exact result
+2^-126 - 2^-151. That lies halfway between 2^-126 - 2^-150 (odd) and
+2^-126 (even), so it rounds to 2^-126 and the result is ``0x0080_0000``.
+With ``vs2[i]`` = -2^-50 (``0xA680_0000``) the exact result
+2^-126 - 2^-150 already has 24 significant bits, stays below 2^-126 and
+gives +0, although IEEE 754 with subnormals gives ``0x0080_0000``. Likewise
+``vfmul`` of 2^-63 and 2^-64 gives +0, where IEEE 754 gives the subnormal
+``0x0040_0000``.
+
+A NaN result is always the canonical NaN of its format. The result is NaN
+when an operand is NaN (quiet or signaling), for zero times infinity, and
+for a sum of +inf and -inf. ``vfmin``, ``vfmax`` and their reductions are
+the exception. They follow RISC-V ``fmin.s`` and ``fmax.s`` on the
+operands as read (subnormals as zero): -0 is below +0, a NaN and a number
+give the number, and two NaNs give the canonical NaN. For example,
+``vfmin`` of ``0x0000_0001`` and ``0x8000_0000`` gives ``0x8000_0000``,
+and ``vfmax`` of ``0x7F80_0001`` and 2.0 gives 2.0.
+
+A zero result takes its sign as IEEE 754 addition gives it under round to
+nearest. A sum whose nonzero terms cancel exactly is +0, and a sum of zeros
+is -0 only when every term is -0. A product with a zero operand is a zero
+term whose sign is the exclusive OR of the operand signs. The terms are
+``a`` and ``b`` for ``vfadd``, ``a`` and ``-b`` for ``vfsub``, the product
+and the addend for ``vfmacc`` and for each step of ``vfdot2``, and
+``vd[i]`` and the four products for ``vfdot4``. A nonzero exact result that
+becomes zero keeps its own sign.
+
+For example:
+
+* ``vfadd`` of 1.0 and 2^-24 is a tie between 1.0 and 1 + 2^-23 and gives
+  1.0 (``0x3F80_0000``), and 1.0 plus 3 x 2^-24 gives 1 + 2^-22
+  (``0x3F80_0002``);
+* ``vfmul`` of 2^127 and 2.0 gives +inf (``0x7F80_0000``), and of 0 and
+  +inf the canonical NaN;
+* ``vfadd`` of ``0x0000_0001`` and ``0x8000_0000`` gives +0, because the
+  subnormal is read as +0, and ``vfsub`` of -0 and +0 gives -0.
+
+Encoding
+^^^^^^^^
+
+The instructions use the custom-0 fields above. In the table, ``a`` is
+``vs2[i]``, ``b`` is ``vs1[i]`` for ``.vv`` or ``x[rs1]`` for ``.vx``, and
+``c`` is the old ``vd[i]``. The element-wise instructions and ``vfcvt.v``
+run in the multiply pipe, the reductions in the reduction path of the ALU,
+and the NLU instructions in the non-linear unit.
+
+.. list-table:: Floating-point custom-0 instructions (SEW 32)
+   :header-rows: 1
+
+   * - funct6
+     - Instruction
+     - Forms (``funct3``)
+     - Result element ``i``
+   * - ``100000``
+     - ``vfadd``
+     - ``.vv`` (``000``), ``.vx`` (``100``)
+     - ``a + b``
+   * - ``100001``
+     - ``vfsub``
+     - ``.vv``, ``.vx``
+     - ``a - b``
+   * - ``100010``
+     - ``vfmul``
+     - ``.vv``, ``.vx``
+     - ``a x b``
+   * - ``100011``
+     - ``vfmin``
+     - ``.vv``, ``.vx``
+     - ``fmin(a, b)``
+   * - ``100100``
+     - ``vfmax``
+     - ``.vv``, ``.vx``
+     - ``fmax(a, b)``
+   * - ``100101``
+     - ``vfmacc``
+     - ``.vv``, ``.vx``
+     - ``b x a + c``, rounded once
+   * - ``100110``
+     - ``vfdot2``
+     - ``.vv``, ``.vx``
+     - ``t = lo(a) x lo(b) + c``, rounded once to an FP32 result, then
+       ``hi(a) x hi(b) + t``, rounded once (BF16 halves)
+   * - ``100111``
+     - ``vfdot4.e4m3``
+     - ``.vv``, ``.vx``
+     - ``c`` plus the four products of byte ``k`` of ``a`` and byte ``k``
+       of ``b`` (E4M3), summed exactly and rounded once
+   * - ``101000``
+     - ``vfdot4.e5m2``
+     - ``.vv``, ``.vx``
+     - As ``vfdot4.e4m3`` with E5M2 bytes
+   * - ``101001``
+     - ``vfcvt.v``
+     - unary (``010``), the ``vs1`` field selects the conversion
+     - ``a`` converted, see Conversions
+   * - ``101100``
+     - ``vfredsum.vs``
+     - ``.vs`` (``000``)
+     - FP32 sum of the active elements and ``vs1[0]`` into ``vd[0]``,
+       see Reductions
+   * - ``101101``
+     - ``vfredmax.vs``
+     - ``.vs`` (``000``)
+     - ``fmax`` of the active elements and ``vs1[0]`` into ``vd[0]``
+   * - ``101110``
+     - ``vfredmin.vs``
+     - ``.vs`` (``000``)
+     - ``fmin`` of the active elements and ``vs1[0]`` into ``vd[0]``
+   * - ``110000``
+     - ``vfexp.vx``
+     - ``.vx``
+     - ``exp(a - x[rs1])``, BF16 result, see Non-linear unit
+   * - ``110001``
+     - ``vfrecmul.vx``
+     - ``.vx``
+     - ``a x (1 / x[rs1])``, BF16 result, see Non-linear unit
+   * - ``110010``
+     - ``vfrsqrt.v``
+     - unary, ``vs1`` field 0
+     - ``1 / sqrt(a)``, BF16 result, see Non-linear unit
+   * - ``110011``
+     - ``vfrsqrtmul.vx``
+     - ``.vx``
+     - ``a x (1 / sqrt(x[rs1]))``, BF16 result, see Non-linear unit
+   * - ``110100``
+     - ``vfgelu.v``
+     - unary, ``vs1`` field 0
+     - ``GELU(a)``, BF16 result, see Non-linear unit
+
+An illegal-instruction exception is raised when SEW is not 32, when
+``funct3`` is not one of the instruction's forms, when the ``vs1`` field of
+``vfcvt.v`` is above 7 or that of ``vfrsqrt.v`` or ``vfgelu.v`` is not 0,
+and for a ``funct6`` from ``100000`` to ``111111`` that the table does not
+list. Like the integer custom instructions, every instruction of the
+table except the reductions also raises it for a register group that is
+misaligned for LMUL and, when masked, for ``vd`` = ``v0``. The reductions
+follow ``vredsum.vs`` instead. Only ``vs2`` is a register group, ``vd`` and
+``vs1`` are single registers, and a nonzero ``vstart`` raises an
+illegal-instruction exception.
+
+Dot products
+^^^^^^^^^^^^
+
+``vfdot2`` takes each 32-bit element as two BF16 codes, ``lo`` in bits 15:0
+and ``hi`` in bits 31:16, whose FP32 values are exact (a BF16 subnormal
+reads as zero). It computes in two fused steps, low halves first. The
+intermediate ``t`` is an FP32 result under the rules above, so it may be
+flushed, infinite or NaN. For example, ``a`` = ``b`` = ``0x3980_3980``
+(2^-12 in both halves) with ``c`` = 1.0 adds 2^-24 to 1.0 twice, and each
+step rounds back to 1.0, so the result is ``0x3F80_0000``. One rounding of
+the exact sum would give ``0x3F80_0001``.
+
+``vfdot4`` takes each element as four FP8 codes, byte ``k`` in bits
+``8k+7:8k``, both operands in the format of the instruction. The four
+products are exact, and their sum with ``c`` (an FP32 value, subnormal read
+as zero) is formed exactly and then rounded once. Because the sum is exact,
+``c`` = 2^24 (``0x4B80_0000``) with two products of 1.0 gives 2^24 + 2
+(``0x4B80_0001``), where two FP32 additions would give 2^24. Any NaN code
+among the eight bytes, or a NaN ``c``, gives NaN. In E5M2 an infinity
+times zero gives NaN, +inf and -inf among the terms give NaN, and otherwise
+an infinite term gives that infinity. The sign of a zero result follows the
+terms (E4M3, with 1.0 = ``0x38`` and -1.0 = ``0xB8``):
+
+* ``c`` = -0 and four -0 products (``a`` = ``0x8080_8080``, ``b`` = 0)
+  give -0 (``0x8000_0000``);
+* ``c`` = -0 with one product +0 (``a`` = ``0x8080_8000``, ``b`` = 0) gives
+  +0;
+* ``c`` = -0 with products 1.0 and -1.0 that cancel (``a`` =
+  ``0x0000_3838``, ``b`` = ``0x0000_B838``) gives +0.
+
+Conversions
+^^^^^^^^^^^
+
+A conversion to a narrow format leaves its code in the low bits of the
+element with the upper bits zero. A conversion from a narrow format reads
+only the bits of the code and ignores the bits above it, so a word of packed
+codes can be converted after a shift, without masking.
+
+.. list-table:: vfcvt.v conversions
+   :header-rows: 1
+
+   * - ``vs1`` field
+     - Conversion
+     - Bits of ``a`` read
+     - Result
+   * - 0
+     - FP32 to BF16
+     - 31:0
+     - BF16 code in bits 15:0
+   * - 1
+     - BF16 to FP32
+     - 15:0
+     - FP32, exact
+   * - 2
+     - FP32 to E4M3
+     - 31:0
+     - E4M3 code in bits 7:0, saturating
+   * - 3
+     - E4M3 to FP32
+     - 7:0
+     - FP32, exact
+   * - 4
+     - FP32 to E5M2
+     - 31:0
+     - E5M2 code in bits 7:0, saturating
+   * - 5
+     - E5M2 to FP32
+     - 7:0
+     - FP32, exact
+   * - 6
+     - FP32 to int32
+     - 31:0
+     - signed 32-bit integer, saturating
+   * - 7
+     - int32 to FP32
+     - 31:0, signed
+     - FP32
+
+FP32 to BF16 rounds to 8 significant bits under the rules above, so
+``0x3F80_8000`` (1 + 2^-8, a tie) gives ``0x3F80`` and ``0x7F7F_FFFF``
+overflows to ``0x7F80``. The conversions to FP32 are exact, with NaN codes
+giving ``0x7FC0_0000`` and E5M2 infinities giving infinities. No FP8 value
+is an FP32 subnormal. BF16 to FP32 differs from ``vsll.vi`` by 16 only in
+flushing subnormals and in the canonical NaN.
+
+A conversion to FP8 rounds to nearest, ties to even, on the value grid of
+the format: 4 (E4M3) or 3 (E5M2) significant bits among normal values and
+steps of 2^-9 or 2^-16 among subnormal ones. A value that rounds to zero
+gives zero with its sign. A finite value whose rounded magnitude exceeds the
+largest finite value, and an infinity, give the largest finite value with
+their sign (``0x7E`` or ``0xFE`` for E4M3, ``0x7B`` or ``0xFB`` for E5M2).
+NaN gives the canonical NaN. For example:
+
+* E4M3 of 464.0 is a tie between 448 and 480 and gives 448 (``0x7E``);
+  480.0 saturates to 448 (``0x7E``) and -inf to -448 (``0xFE``);
+* E4M3 of 2^-10 is a tie between 0 and 2^-9 and gives +0 (``0x00``), and
+  3 x 2^-10 gives 2^-8 (``0x02``);
+* E5M2 of 61440.0 rounds to 65536 and saturates to 57344 (``0x7B``), where
+  an IEEE-style conversion would give an infinity.
+
+FP32 to int32 rounds the value to the nearest integer, ties to even, and
+saturates. Values above 2^31 - 1 and +inf give ``0x7FFF_FFFF``, values
+below -2^31 and -inf give ``0x8000_0000``, NaN gives ``0x7FFF_FFFF``, and
+zeros and subnormals give 0. For example, 2.5 gives 2, 3.5 gives 4, -2.5
+gives -2 (``0xFFFF_FFFE``) and -0.5 gives 0. Int32 to FP32 rounds to
+nearest, ties to even, so 16777217 gives 16777216 (``0x4B80_0000``) and
+``0x7FFF_FFFF`` gives 2^31 (``0x4F00_0000``).
+
+Reductions
+^^^^^^^^^^
+
+The reductions combine the active elements of the ``vs2`` group with
+``vs1[0]`` and write the FP32 result to element 0 of ``vd``. The other
+elements of ``vd`` are left unchanged. Element ``i`` is active when
+``i`` < ``vl`` and, for a masked reduction, its bit in ``v0`` is set. With
+``vl`` = 0 nothing is written. A reduction writes ``vd[0]`` when it
+completes, and an instruction that reads ``vd`` waits for that completion,
+as it does behind the integer reductions.
+
+``vfredmax.vs`` and ``vfredmin.vs`` apply ``fmax`` or ``fmin`` over
+``vs1[0]`` and the active elements. Under the rules above the order does
+not matter. With no active element the result is ``vs1[0]`` as read (a
+subnormal as zero, a NaN as the canonical NaN).
+
+FP32 addition is not associative, so ``vfredsum.vs`` adds in one fixed
+order, which depends on the number of lanes ``LANES`` (4 in the large
+build, 2 in the small one):
+
+#. Element ``i`` belongs to lane ``l = i mod LANES`` and element group
+   ``g = i div LANES``.
+#. Every lane has four accumulators ``A[l][0]`` to ``A[l][3]``, which
+   start at -0 (``0x8000_0000``).
+#. For ``g`` = 0, 1, 2 and so on, every active element ``i`` of group
+   ``g`` is added into its accumulator, ``A[l][g mod 4] = A[l][g mod 4] +
+   vs2[i]``. Inactive elements add nothing.
+#. The ``4 x LANES`` values ``v[4l + k] = A[l][k]`` are added in a binary
+   tree. Each level replaces every pair ``v[2p]``, ``v[2p+1]`` by
+   ``v[2p] + v[2p+1]``, until one value ``T`` remains.
+#. The result is ``T + vs1[0]``.
+
+Every addition is an FP32 addition under the rules above. For example,
+with ``LANES`` = 2, ``vl`` = 6, no mask, ``vs2`` elements 2^24, 1, 1, 1,
+-2^24, 1 and ``vs1[0]`` = 0.5:
+
+.. list-table:: vfredsum.vs example with two lanes
+   :header-rows: 1
+
+   * - Value
+     - Lane 0
+     - Lane 1
+   * - ``A[l][0]``, group 0
+     - element 0: 2^24
+     - element 1: 1
+   * - ``A[l][1]``, group 1
+     - element 2: 1
+     - element 3: 1
+   * - ``A[l][2]``, group 2
+     - element 4: -2^24
+     - element 5: 1
+   * - ``A[l][3]``
+     - -0
+     - -0
+
+The tree starts from ``v`` = (2^24, 1, -2^24, -0, 1, 1, 1, -0). Its first
+level gives (2^24, -2^24, 2, 1), because 2^24 + 1 is a tie that rounds to
+2^24. The second level gives (+0, 3) and the third 3. The result is
+3 + 0.5 = 3.5 (``0x4060_0000``). The exact sum is 4.5, and adding the
+elements one at a time from element 0 would give 1.5.
 
 Non-linear unit
 ---------------
@@ -1503,6 +1912,365 @@ Accuracy
      - p = 0.759491, exact 0.759406
 
 The worst ``vexp.vx`` error comes from the Pade approximant itself, which is 1.4e-4 low in relative terms near r = ln 2. The worst softmax error is in the one-dominant-element rows. When the 255 small elements are equal (6.25 below the maximum, for example), each exponential is rounded to 63 instead of 63.26, and the 255 equal rounding errors add up in the sum, so p_max comes out as 0.67102 instead of 0.67012. The softmax and inverse square root bounds hold with a margin of more than 8. For GELU, the seven given segments leave a minimax error of 0.0239 against the bound of 0.03, and rounding the coefficients adds about 1e-4.
+
+Floating-point instructions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The five floating-point NLU instructions apply the methods above to FP32 elements. A front end in stage 1 unpacks the FP32 operands and brings them to the fixed-point operands of the steps above, the tables and multipliers are shared with the Q7.8 instructions, and a back end in stage 8 rounds the exact integer result once to BF16. The result is returned as an FP32 value whose low 16 bits are zero, so it feeds any floating-point instruction directly, and its upper half is the BF16 code. The NLU has no FP8 result, because the error bounds cannot hold at FP8 precision. Software converts the BF16 result with ``vfcvt.v`` where it needs FP8.
+
+These instructions use the encoding and the SEW rule of the other floating-point instructions (SEW 32, funct3 100 for ``.vx``, funct3 010 with a zero vs1 field for the unary forms). The scalar is the FP32 bit pattern in all 32 bits of ``x[rs1]``. The model computes them in ``fm_nlu_op`` with funct6 0x30 to 0x34, and ``fm_nlu_sew`` returns 32 for them.
+
+.. list-table:: Floating-point NLU instructions
+   :header-rows: 1
+
+   * - funct6
+     - Instruction
+     - vs2 element
+     - Scalar
+     - Result element
+   * - 110000
+     - ``vfexp.vx vd, vs2, rs1``
+     - x, FP32
+     - max, FP32
+     - exp(x - max)
+   * - 110001
+     - ``vfrecmul.vx vd, vs2, rs1``
+     - v, FP32
+     - sum, FP32
+     - v x (1 / sum)
+   * - 110010
+     - ``vfrsqrt.v vd, vs2``
+     - v, FP32
+     - none
+     - 1 / sqrt(v)
+   * - 110011
+     - ``vfrsqrtmul.vx vd, vs2, rs1``
+     - x, FP32
+     - var, FP32
+     - x x (1 / sqrt(var))
+   * - 110100
+     - ``vfgelu.v vd, vs2``
+     - x, FP32
+     - none
+     - GELU(x)
+
+A softmax row of FP32 values takes its maximum with ``vfredmax.vs``, forms the exponentials with ``vfexp.vx``, adds them with ``vfredsum.vs`` and scales them with ``vfrecmul.vx``. LayerNorm computes the variance of the centred row with the floating-point arithmetic instructions, adds its epsilon, and normalizes with ``vfrsqrtmul.vx``.
+
+Unpacking and rounding
+^^^^^^^^^^^^^^^^^^^^^^
+
+An FP32 operand v is unpacked into its sign ``s = v[31]``, its biased exponent ``E = v[30:23]``, its fraction ``f = v[22:0]`` and its 24-bit significand ``M = {1, f}``. A finite nonzero v equals ``M x 2^(E-150)``. An operand with E = 0 (zero or subnormal) is zero of its sign and has M = 0. E = 255 is an infinity (f = 0) or a NaN (f != 0), and these go to the special results below. Where an operand enters the 16x16 product multiplier, its upper 16 significand bits ``m16 = M >> 8`` (UQ1.15) are used, and the lower 8 bits are dropped.
+
+The steps of each instruction end in an unsigned magnitude ``mag`` of at most 32 bits, a sign ``s`` and a signed scale ``sc``, so that the exact value is ``(-1)^s x mag x 2^sc``. The back end rounds this value to BF16 as follows.
+
+.. list-table:: BF16 rounding
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``mag == 0``, the result is zero of sign s. Otherwise ``p = lod(mag)``
+     - p in [0, 31]
+   * - 2
+     - If ``p <= 7``, ``m = mag << (7 - p)``. Otherwise ``m = mag >> (p - 7)``, and m is incremented if the dropped bits ``mag mod 2^(p-7)`` exceed ``2^(p-8)``, or equal it and m is odd
+     - m in [128, 256]
+   * - 3
+     - If ``m == 256``, then ``m = 128`` and ``p = p + 1``
+     - m in [128, 255]
+   * - 4
+     - ``e = p + sc + 127``. If ``e >= 255``, the result is infinity of sign s. If ``e <= 0``, the result is zero of sign s. Otherwise the result is ``{s, e[7:0], m[6:0], 16'h0000}``
+     - FP32 bit pattern
+
+This is round to nearest with ties to even. Because step 4 uses the exponent after rounding, tininess is judged after rounding, and a value that rounds up to 2^-126 is kept. The result is never a subnormal, and an infinity is 0x7F800000 or 0xFF800000.
+
+Exponential
+^^^^^^^^^^^
+
+``vfexp.vx`` forms d = x - max in Q7.8 and then runs the steps of ``vexp.vx`` on it. The difference is taken as an FP32 adder takes it. Both significands are aligned to the larger exponent, but never to an exponent below 134, so operands below 256 keep 16 fraction bits and the difference is rounded once to Q7.8. Two large and close operands still give their small difference (1000.0 and 1000.5 give d = -0.5). A saturated d always gives an infinity or zero, because exp(d) leaves the FP32 range at d = 88.72 and d = -87.34.
+
+.. list-table:: vfexp.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``W = max(Ex, Emax, 134)``
+     - 8 bits
+   * - 2
+     - ``A = Mx >> (W - Ex)`` and ``B = Mmax >> (W - Emax)``, each 0 when its shift is 24 or more
+     - unsigned 24 bits, units of 2^(W-150)
+   * - 3
+     - ``D = (sx ? -A : A) - (smax ? -B : B)``
+     - signed 26 bits
+   * - 4
+     - If ``W <= 141``, ``d = (D + 2^(141-W)) >>> (142 - W)``. If ``W >= 142``, ``d = D x 2^(W-142)``, so any nonzero D saturates for W >= 158. Then d is saturated to [-32768, 32767]
+     - Q7.8, shift 1 to 8
+   * - 5
+     - Steps 2 to 8 of ``vexp.vx`` on d, giving k and ``e = (n >> 5) * rec``
+     - k signed, e unsigned 32 bits
+   * - 6
+     - BF16 rounding of ``mag = e``, ``s = 0``, ``sc = k - 30``
+     - BF16
+
+For example, x = max gives d = 0 and e = 0x3FFF_C000, which rounds to 1.0 (0x3F80_0000), so the largest element of a softmax row always gets exactly 1.0. x - max = -1.0 gives d = 0xFF00 and 0x3EBC_0000 (0.3672 for 0.3679). Every d from 22713 codes (88.72) up gives infinity, and every d below -22358 codes (-87.34) gives zero.
+
+Reciprocal multiply
+^^^^^^^^^^^^^^^^^^^
+
+``vfrecmul.vx`` takes the exponent of the sum as the scale and the reciprocal table for its significand. The table index and position are the fraction bits of the sum, so no leading-one search is needed.
+
+.. list-table:: vfrecmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``index = fsum[22:17]``, ``t = fsum[16:1]``, ``rec`` from the reciprocal table
+     - UQ0.16, about 2^39 / Msum
+   * - 2
+     - ``mag = m16v * rec``
+     - unsigned 32 bits
+   * - 3
+     - BF16 rounding of mag, ``s = sv ^ ssum``, ``sc = Ev - Esum - 31``
+     - BF16
+
+A sum of 256.0 and v = 1.0 give 2^-8 (0x3B80_0000), and v = sum gives 1.0, because 0xFFFE x 0x8000 rounds up to the next power of two.
+
+Inverse square root
+^^^^^^^^^^^^^^^^^^^
+
+``vfrsqrt.v`` takes the leading one from the exponent. When the unbiased exponent ``E - 127`` is odd, the significand is taken in [2, 4) with the upper half of the table, so that the remaining power of two has an even exponent and its square root is a shift of the result exponent.
+
+.. list-table:: vfrsqrt.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``q = ~E[0]`` (1 when E - 127 is odd)
+     - 1 bit
+   * - 2
+     - ``index = {q, f[22:18]}``, ``t = f[17:2]``, ``rs`` from the inverse square root table
+     - UQ0.16
+   * - 3
+     - BF16 rounding of ``mag = rs``, ``s = 0``, ``sc = -16 - ((E - 127) >>> 1)``
+     - BF16
+
+The result exponent stays within [-64, 63], so a finite positive v never overflows or underflows. v = 1.0, 4.0 and 0.25 give exactly 1.0, 0.5 and 2.0, and v = 2.0 gives 0x3F35_0000 (0.7070 for 0.7071).
+
+LayerNorm multiply
+^^^^^^^^^^^^^^^^^^
+
+``vfrsqrtmul.vx`` computes ``rs`` from var as steps 1 and 2 of ``vfrsqrt.v`` and multiplies it by the element.
+
+.. list-table:: vfrsqrtmul.vx steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - ``q`` and ``rs`` from var as in ``vfrsqrt.v``
+     - UQ0.16
+   * - 2
+     - ``mag = m16x * rs``
+     - unsigned 32 bits
+   * - 3
+     - BF16 rounding of mag, ``s = sx``, ``sc = Ex - 158 - ((Evar - 127) >>> 1)``
+     - BF16
+
+For example, x = 1.0 with var = 4.0 gives 0.5 (0x3F00_0000), and x = -2.0 with var = 0.5 gives 0xC035_0000 (-2.828).
+
+GELU
+^^^^
+
+``vfgelu.v`` brings x to Q2.13 by rounding toward minus infinity, picks the segment with the doubled Q3.12 breakpoints, and evaluates the segments 1 to 5 of ``vgelu.v``. Above 3 the result is x itself and below -3 it is zero, which is within 0.0041 of GELU there. Because the rounding is monotonic and every doubled breakpoint is a Q2.13 code, the segment of xq is the segment of x. The breakpoint -2.1 is -17204 / 8192 = -2.10010, as in ``vgelu.v``.
+
+The sign of each line is known before the multiply. Lines 1 to 3 are negative over their whole segment and line 5 is positive. Line 4 is negative up to xq = 137 (x = 0.0167) and positive from 138 on. The negative lines are evaluated with negated slope and intercept, so the multiply-add gives the magnitude, which is never zero.
+
+.. list-table:: vfgelu.v steps
+   :header-rows: 1
+
+   * - Step
+     - Operation
+     - Result
+   * - 1
+     - If ``E >= 129`` (``|x| >= 4``), ``xq`` is 32767 for sx = 0 and -32768 for sx = 1. Otherwise ``T = M >> (137 - E)`` (0 when the shift is 24 or more), ``st`` = 1 if any bit shifted out of M is set, and ``xq = sx ? -(T + st) : T``
+     - Q2.13, signed 16 bits
+   * - 2
+     - ``j`` = number of ``2 * NLU_GELU_BREAK[i] <= xq``
+     - 0 to 6
+   * - 3
+     - If ``j == 0``, the result is +0. If ``j == 6``, the result is the BF16 rounding of ``mag = M``, ``s = 0``, ``sc = E - 150``
+     - BF16
+   * - 4
+     - ``neg = (j <= 3) || (j == 4 && xq <= 137)``. ``g = neg ? -1 : 1``
+     - 1 bit
+   * - 5
+     - ``mag = (g * NLU_GELU_SLOPE[j]) * xq + 2 * g * NLU_GELU_INTERCEPT[j]``
+     - unsigned 29 bits, Q4.27
+   * - 6
+     - BF16 rounding of mag, ``s = neg``, ``sc = -27``
+     - BF16
+
+For example, x = 0 and every subnormal give 0xBC3E_0000 (-0.01160), x = 1.0 gives 0x3F5D_0000 (0.8633), x = -3.0 gives 0xBA01_0000 (-0.000492), the next FP32 value below -3.0 gives +0, and x = 3.0 gives 0x4040_0000. An x at or above 0x7F7F_8000 rounds to +inf.
+
+Floating-point special results
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The rows below are checked in order, and the first that matches gives the result. An operand with E = 0 counts as zero. The cases follow IEEE arithmetic for the operation in the table of instructions, where 0 x inf is invalid, 1 / +-0 and 1 / sqrt(+-0) are infinities of the sign of the zero, and sqrt of a negative value is invalid. Every NaN is the canonical 0x7FC0_0000.
+
+.. list-table:: Floating-point special results
+   :header-rows: 1
+
+   * - Instruction
+     - Case
+     - Result
+   * - every instruction
+     - vs2 element or scalar is a NaN (the scalar only for ``.vx``)
+     - NaN
+   * - ``vfexp.vx``
+     - x and max are infinities of the same sign (inf - inf)
+     - NaN
+   * - ``vfexp.vx``
+     - x = +inf, or max = -inf
+     - +inf
+   * - ``vfexp.vx``
+     - x = -inf, or max = +inf
+     - +0
+   * - ``vfrecmul.vx``
+     - v is zero and sum is zero, or v and sum are infinities
+     - NaN
+   * - ``vfrecmul.vx``
+     - sum is zero, or v is an infinity
+     - infinity of sign sv ^ ssum
+   * - ``vfrecmul.vx``
+     - sum is an infinity, or v is zero
+     - zero of sign sv ^ ssum
+   * - ``vfrsqrt.v``
+     - v = +0 or v = -0
+     - +inf or -inf
+   * - ``vfrsqrt.v``
+     - sv = 1 (negative v, including -inf)
+     - NaN
+   * - ``vfrsqrt.v``
+     - v = +inf
+     - +0
+   * - ``vfrsqrtmul.vx``
+     - var is negative and not zero (including -inf)
+     - NaN
+   * - ``vfrsqrtmul.vx``
+     - x is zero and var is zero, or x is an infinity and var = +inf
+     - NaN
+   * - ``vfrsqrtmul.vx``
+     - var is zero, or x is an infinity
+     - infinity of sign sx ^ svar
+   * - ``vfrsqrtmul.vx``
+     - var = +inf, or x is zero
+     - zero of sign sx
+   * - ``vfgelu.v``
+     - x = +inf
+     - +inf
+   * - ``vfgelu.v``
+     - x = -inf
+     - +0
+
+Every other case runs the steps, and the BF16 rounding gives an infinity or a zero when the result leaves the BF16 range. ``vfrecmul.vx`` and ``vfrsqrtmul.vx`` overflow to an infinity of the result's sign, or flush to zero of that sign, in step 4 of the rounding. A zero variance gives infinities and, for a zero element, NaN, so LayerNorm must add its epsilon before ``vfrsqrtmul.vx``. This differs from ``vrsqrtmul.vx``, which saturates.
+
+Floating-point stages
+^^^^^^^^^^^^^^^^^^^^^
+
+The floating-point instructions use the stages of the Q7.8 instructions, with the front end in stage 1 and the BF16 rounding in stage 8. The special results are decided in stage 1 and carried to stage 8, except overflow and underflow, which the rounding finds.
+
+.. list-table:: Suggested floating-point stages
+   :header-rows: 1
+
+   * - Stage
+     - ``vfexp.vx``
+     - ``vfrecmul.vx``, ``vfrsqrt.v``, ``vfrsqrtmul.vx``
+     - ``vfgelu.v``
+   * - 1
+     - unpack, W, align, ``D`` with the rounding constant (one 26-bit add)
+     - unpack, table index and position, m16, sc
+     - unpack, xq with its increment, segment, sign
+   * - 2
+     - shift and saturate d, ``y = d * LOG2E``
+     - carry
+     - carry
+   * - 3 to 6
+     - as ``vexp.vx``
+     - table read in 5, interpolation in 6
+     - carry, signed coefficients in 6
+   * - 7
+     - ``(n >> 5) * rec``, ``sc + 127``
+     - ``m16 * rec`` or ``m16 * rs``, ``sc + 127``
+     - ``mag`` by the multiply-add
+   * - 8
+     - BF16 rounding, special results
+     - BF16 rounding, special results
+     - BF16 rounding, special results
+
+The rounding in stage 8 is a 32-bit leading-one search, a normalizing shift, an 8-bit increment and a select between e and e + 1, because the exponent sum ``sc + 127`` was formed in stage 7. A ``vfrsqrt.v`` element passes ``rs`` to stage 8 without a multiply.
+
+Floating-point accuracy
+^^^^^^^^^^^^^^^^^^^^^^^
+
+``make test-nlu-accuracy`` also checks the BF16 results against float64 NumPy and ``scipy.special.erf``, over every BF16 input code in range and a dense FP32 set, and it forms softmax rows from ``vfexp.vx``, an FP32 sum and ``vfrecmul.vx``. The bounds are those of the requirements. The check also fails on any result whose low 16 bits are not zero.
+
+.. list-table:: Measured worst errors, floating-point instructions
+   :header-rows: 1
+
+   * - Check
+     - Measure
+     - Bound
+     - Worst
+     - At
+   * - ``vfgelu.v`` every BF16 code
+     - absolute, 33282 inputs in [-8, 8]
+     - 0.03
+     - 2.79e-02
+     - x = 2.140625 (0x40090000)
+   * - ``vfgelu.v`` dense FP32
+     - absolute, 2083434 inputs in [-8, 8]
+     - 0.03
+     - 2.84e-02
+     - x = 2.111928 (0x400729d2)
+   * - ``vfrsqrt.v`` every BF16 code
+     - relative, 32512 positive normals
+     - 2^-7
+     - 3.87e-03
+     - v = 4.665243e-38 (0x017e0000)
+   * - ``vfrsqrt.v`` dense FP32
+     - relative, 2096072 positive normals
+     - 2^-7
+     - 3.90e-03
+     - v = 1.830317e+19 (0x5f7e01ef)
+   * - ``vfrsqrtmul.vx``
+     - relative, 10241 variances
+     - 2^-7
+     - 3.91e-03
+     - x = 0xc2489fe7, var = 0x3b1c0000
+   * - ``softmax`` BF16 random
+     - absolute per probability
+     - 2^-7
+     - 2.22e-03
+     - p = 0.535156, exact 0.532938, 2 lanes
+   * - ``softmax`` BF16 all equal
+     - absolute per probability
+     - 2^-7
+     - 0.00e+00
+     - p = 0.003906, exact 0.003906, 2 lanes
+   * - ``softmax`` BF16 one dominant
+     - absolute per probability
+     - 2^-7
+     - 1.93e-03
+     - p = 0.566406, exact 0.564475, 2 lanes
+
+One BF16 rounding costs up to 2^-8 in relative terms, which is half the inverse square root bound. GELU is the tightest. In segment 5 the line is up to 0.0207 off and the BF16 spacing between 2 and 4 is 2^-6, so the error there can reach 0.0207 + 2^-7 = 0.0285. The exponential adds the Q7.8 rounding of d (up to 2^-9 in the argument) to its BF16 rounding.
 
 
 Table contents
