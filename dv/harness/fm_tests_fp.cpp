@@ -225,6 +225,8 @@ std::string test_fp_gemm16(Sim &sim, const Options &options) {
 // Softmax and LayerNorm
 
 constexpr unsigned kRow = 256;
+// The program's LayerNorm epsilon, 2^-16
+constexpr double kEpsilon = 1.0 / 65536;
 constexpr double kSoftmaxBound = 1.0 / 128;
 
 enum class RowKind { kRandom, kEqual, kDominant };
@@ -382,7 +384,17 @@ std::string test_fp_layernorm(Sim &sim, const Options &options) {
                                    output[r * kRow + i]));
         }
       }
-      if (r == 1) continue;
+      // The centred row of one value is +0 throughout, and so is its product
+      // with the inverse square root of epsilon
+      if (r == 1) {
+        for (unsigned i = 0; i < kRow; ++i) {
+          if (output[r * kRow + i] != 0) {
+            throw TestFailure(format("core %u element %u of the zero-variance row is 0x%08x, expected +0", core, i,
+                                     output[r * kRow + i]));
+          }
+        }
+        continue;
+      }
       double mean = 0.0;
       for (float x : row) mean += x;
       mean /= kRow;
@@ -390,7 +402,7 @@ std::string test_fp_layernorm(Sim &sim, const Options &options) {
       for (float x : row) variance += (x - mean) * (x - mean);
       variance /= kRow;
       for (unsigned i = 0; i < kRow; ++i) {
-        const double exact = (row[i] - mean) / std::sqrt(variance);
+        const double exact = (row[i] - mean) / std::sqrt(variance + kEpsilon);
         const double seen = f32_value(output[r * kRow + i]);
         const double half_step = exact == 0.0 ? 0.0 : std::ldexp(1.0, std::ilogb(exact) - 8);
         const double bound = std::ldexp(std::fabs(exact), -7) + half_step + std::ldexp(1.0, -12);

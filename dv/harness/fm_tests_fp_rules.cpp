@@ -109,8 +109,112 @@ std::string test_fp_rules(Sim &sim, const Options &options) {
                 static_cast<unsigned long long>(sim.env.cycle), run.mode().c_str());
 }
 
-// Every NaN result is the canonical one, and every result is a BF16 value
-// with its low half zero. The rest is the reference's.
+enum class NluOp { kRsqrt, kGelu, kExp, kRecmul, kRsqrtmul };
+
+bool f32_zero(uint32_t bits) { return (bits & 0x7F800000u) == 0; }
+bool f32_negative(uint32_t bits) { return bits >> 31; }
+constexpr uint32_t kPlusInfinity = 0x7F800000u;
+constexpr uint32_t kMinusInfinity = 0xFF800000u;
+
+uint32_t signed_infinity(bool negative) { return negative ? kMinusInfinity : kPlusInfinity; }
+uint32_t signed_zero(bool negative) { return negative ? 0x80000000u : 0; }
+
+// The table of special results of the specification, first matching row
+// first. False where no row matches and the steps give the result.
+bool nlu_special(NluOp op, uint32_t x, uint32_t scalar, uint32_t &result) {
+  const bool vector_scalar = op == NluOp::kExp || op == NluOp::kRecmul || op == NluOp::kRsqrtmul;
+  if (f32_is_nan(x) || (vector_scalar && f32_is_nan(scalar))) {
+    result = kFloat32Nan;
+    return true;
+  }
+  const bool sx = f32_negative(x);
+  const bool ss = f32_negative(scalar);
+  switch (op) {
+    case NluOp::kExp:
+      if (f32_is_infinite(x) && f32_is_infinite(scalar) && sx == ss) {
+        result = kFloat32Nan;
+      } else if (x == kPlusInfinity || scalar == kMinusInfinity) {
+        result = kPlusInfinity;
+      } else if (x == kMinusInfinity || scalar == kPlusInfinity) {
+        result = 0;
+      } else {
+        return false;
+      }
+      return true;
+    case NluOp::kRecmul:
+      if ((f32_zero(x) && f32_zero(scalar)) || (f32_is_infinite(x) && f32_is_infinite(scalar))) {
+        result = kFloat32Nan;
+      } else if (f32_zero(scalar) || f32_is_infinite(x)) {
+        result = signed_infinity(sx != ss);
+      } else if (f32_is_infinite(scalar) || f32_zero(x)) {
+        result = signed_zero(sx != ss);
+      } else {
+        return false;
+      }
+      return true;
+    case NluOp::kRsqrt:
+      if (f32_zero(x)) {
+        result = signed_infinity(sx);
+      } else if (sx) {
+        result = kFloat32Nan;
+      } else if (x == kPlusInfinity) {
+        result = 0;
+      } else {
+        return false;
+      }
+      return true;
+    case NluOp::kRsqrtmul:
+      if (ss && !f32_zero(scalar)) {
+        result = kFloat32Nan;
+      } else if ((f32_zero(x) && f32_zero(scalar)) || (f32_is_infinite(x) && scalar == kPlusInfinity)) {
+        result = kFloat32Nan;
+      } else if (f32_zero(scalar) || f32_is_infinite(x)) {
+        result = signed_infinity(sx != ss);
+      } else if (scalar == kPlusInfinity || f32_zero(x)) {
+        result = signed_zero(sx);
+      } else {
+        return false;
+      }
+      return true;
+    case NluOp::kGelu:
+      if (x == kPlusInfinity) {
+        result = kPlusInfinity;
+      } else if (x == kMinusInfinity) {
+        result = 0;
+      } else {
+        return false;
+      }
+      return true;
+  }
+  return false;
+}
+
+// Results the specification gives as examples
+struct NluExample {
+  NluOp op;
+  uint32_t x;
+  uint32_t scalar;
+  uint32_t result;
+};
+
+const NluExample kNluExamples[] = {
+    {NluOp::kExp, 0x3F800000u, 0x3F800000u, 0x3F800000u},       // x = max gives 1.0
+    {NluOp::kExp, 0x00000000u, 0x3F800000u, 0x3EBC0000u},       // x - max = -1.0
+    {NluOp::kRecmul, 0x3F800000u, 0x3F800000u, 0x3F800000u},    // v = sum gives 1.0
+    {NluOp::kRsqrt, 0x3F800000u, 0, 0x3F800000u},               // 1 / sqrt(1.0)
+    {NluOp::kRsqrtmul, 0x3F800000u, 0x40800000u, 0x3F000000u},  // 1.0 with var = 4.0
+    {NluOp::kGelu, 0x00000000u, 0, 0xBC3E0000u},                // x = 0
+    {NluOp::kGelu, 0x00000001u, 0, 0xBC3E0000u},                // a subnormal
+    {NluOp::kGelu, 0x3F800000u, 0, 0x3F5D0000u},                // x = 1.0
+    {NluOp::kGelu, 0xC0400000u, 0, 0xBA010000u},                // x = -3.0
+    {NluOp::kGelu, 0xC0400001u, 0, 0x00000000u},                // the next value below -3.0
+    {NluOp::kGelu, 0x40400000u, 0, 0x40400000u},                // x = 3.0
+    {NluOp::kGelu, 0x7F7FFFFFu, 0, 0x7F800000u},                // at or above 0x7F7F8000
+};
+
+// Every result against the table of special results and the examples of
+// the specification, and every result a BF16 value with its low half zero.
+// The rest is the reference's.
 std::string test_fp_nlu_corners(Sim &sim, const Options &options) {
   constexpr unsigned kInputs = 32;
   constexpr unsigned kScalars = 16;
@@ -126,23 +230,38 @@ std::string test_fp_nlu_corners(Sim &sim, const Options &options) {
   sim.dram.read(run.program.symbol("nlu_scalars"), scalars.data(), kScalars * 4);
   const uint32_t results = run.program.symbol("nlu_fp_result");
   const char *const names[5] = {"vfrsqrt.v", "vfgelu.v", "vfexp.vx", "vfrecmul.vx", "vfrsqrtmul.vx"};
-  unsigned nans = 0;
+  const NluOp ops[5] = {NluOp::kRsqrt, NluOp::kGelu, NluOp::kExp, NluOp::kRecmul, NluOp::kRsqrtmul};
+  unsigned specials = 0;
+  unsigned examples = 0;
   for (unsigned slot = 0; slot < 2 + 3 * kScalars; ++slot) {
     const unsigned op = slot < 2 ? slot : 2 + (slot - 2) % 3;
-    const bool scalar_nan = slot >= 2 && f32_is_nan(scalars[(slot - 2) / 3]);
+    const uint32_t scalar = slot < 2 ? 0 : scalars[(slot - 2) / 3];
     for (unsigned i = 0; i < kInputs; ++i) {
       const uint32_t seen = sim.dram.read32(results + (slot * kInputs + i) * 4);
       const std::string what = slot < 2 ? format("%s of 0x%08x", names[op], inputs[i])
-                                        : format("%s of 0x%08x with x[rs1] 0x%08x", names[op], inputs[i],
-                                                 scalars[(slot - 2) / 3]);
+                                        : format("%s of 0x%08x with x[rs1] 0x%08x", names[op], inputs[i], scalar);
       if (seen & 0xFFFF) throw TestFailure(format("%s is 0x%08x, whose low half is not zero", what.c_str(), seen));
-      if (f32_is_nan(inputs[i]) || scalar_nan) {
-        if (seen != kFloat32Nan) throw TestFailure(format("%s is 0x%08x, not the canonical NaN", what.c_str(), seen));
-        ++nans;
+      uint32_t expected = 0;
+      if (nlu_special(ops[op], inputs[i], scalar, expected)) {
+        if (seen != expected) {
+          throw TestFailure(format("%s is 0x%08x, the special result is 0x%08x", what.c_str(), seen, expected));
+        }
+        ++specials;
+      }
+      for (const NluExample &example : kNluExamples) {
+        if (example.op != ops[op] || example.x != inputs[i] || (slot >= 2 && example.scalar != scalar)) continue;
+        if (seen != example.result) {
+          throw TestFailure(format("%s is 0x%08x, the specification's example gives 0x%08x", what.c_str(), seen,
+                                   example.result));
+        }
+        ++examples;
       }
     }
   }
-  return format("%u results, %u of NaN operands, compare=%s", (2 + 3 * kScalars) * kInputs, nans,
+  if (examples < sizeof(kNluExamples) / sizeof(kNluExamples[0])) {
+    throw TestFailure(format("only %u of the specification's examples are among the inputs", examples));
+  }
+  return format("%u results, %u special, %u examples, compare=%s", (2 + 3 * kScalars) * kInputs, specials, examples,
                 run.mode().c_str());
 }
 

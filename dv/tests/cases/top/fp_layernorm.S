@@ -10,8 +10,9 @@
   .equ CORE_BYTES, 2 * ROWS_BYTES
   .equ RECORDS, FM_TCDM_BASE + 4 * CORE_BYTES
   .equ NEGATIVE_ZERO, 0x80000000
-  # 1 / 256 in FP32
+  # 1 / 256 and the epsilon 2^-16 in FP32
   .equ INVERSE_ROW, 0x3B800000
+  .equ EPSILON, 0x37800000
 
   .text
   .globl main
@@ -89,7 +90,7 @@ main:
 
 # The row at a2 into a3 in three passes over strips of VLMAX elements: the
 # mean, then the centred row and its variance, then the multiply by the
-# inverse square root of the variance. Leaves the cycles from the first load
+# inverse square root of the variance plus epsilon. Leaves the cycles from the first load
 # to the fence after the last store in t5.
 layernorm_row:
   li t3, INVERSE_ROW
@@ -132,6 +133,8 @@ layernorm_row:
   bnez t4, 2b
   vsetivli zero, 1, e32, m1, ta, ma
   vfmul_vx 25, 25, 28
+  li t2, EPSILON
+  vfadd_vx 25, 25, 7
   vmv.x.s t2, v25
 
   # normalized row

@@ -25,13 +25,14 @@ nlu_inputs:
   .word 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F800001, 0xFFFFFFFF
   # the largest values, and exponents at the edges of exp
   .word 0x7F7FFFFF, 0xFF7FFFFF, 0x42B17218, 0x42B20000, 0xC2CE8ED0, 0xC2B00000
-  # powers of two far out, and values that give BF16 ties
-  .word 0x7E800000, 0x01000000, 0x3F808000, 0x3F818000, 0x41000000, 0xC1000000
+  # powers of two far out, the next value below -3, and values that give
+  # BF16 ties
+  .word 0x7E800000, 0xC0400001, 0x3F808000, 0x3F818000, 0x41000000, 0xC1000000
   .globl nlu_scalars
 nlu_scalars:
   .word 0x00000000, 0x80000000, 0x00000001, 0x3F800000, 0xBF800000, 0x7F800000
   .word 0xFF800000, 0x7FC00000, 0x7F7FFFFF, 0x00800000, 0x42C80000, 0xC2C80000
-  .word 0x3F808000, 0x7E800000, 0x01000000, 0x40000000
+  .word 0x3F808000, 0x7E800000, 0x01000000, 0x40800000
 
   .text
   .globl main

@@ -8,9 +8,6 @@
   .equ DATA, FM_TCDM_BASE + 0x4000
   .equ DATA_WORDS, 64
   .equ RESULT_BYTES, 0x4000
-  .equ ELEMENTWISE, 31
-  .equ REDUCTIONS, 3
-  .equ ILLEGAL, 34
 
 .macro elementwise_ops apply
   \apply "vfadd_vv 8, 16, 24"
@@ -284,6 +281,12 @@ main:
   expect_illegal "vfdot2_vv 8, 17, 24"
   # masked vd v0
   expect_illegal "vfmul_vv 0, 16, 24, 0"
+  # reductions from a nonzero vstart, which stays set after the trap
+  .irp op, vfredsum_vs, vfredmax_vs, vfredmin_vs
+  csrwi vstart, 2
+  expect_illegal "\op 8, 16, 24"
+  csrw vstart, zero
+  .endr
   store_group
   la t0, fm_unexpected_trap
   csrw mtvec, t0
@@ -291,7 +294,6 @@ main:
   fence
   li a0, OUT
   la a1, rules_result
-  li a2, RESULT_BYTES
   sub a2, s0, a0
   la t0, rules_length
   sw a2, 0(t0)
