@@ -243,8 +243,8 @@ gemm_blocks_bf16:
   vsll.vi v4, v4, 16
   vor.vv v0, v0, v4
   vmv.v.i v4, 0
-  addi t0, t6, GROUP_BYTES
-  vse32.v v8, (t0)
+  addi t1, t6, GROUP_BYTES
+  vse32.v v8, (t1)
   vmv.v.i v8, 0
   vse32.v v0, (t6)
   vmv.v.i v0, 0
