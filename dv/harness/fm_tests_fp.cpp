@@ -96,9 +96,10 @@ struct GemmFigures {
 
 // Compute loop of the slowest core and the whole kernel, from the records
 // of one format: start, compute begin, compute end, kernel end (core 0)
-GemmFigures gemm_figures(Sim &sim, const ProgramRun &run, unsigned format, double macs_per_cycle_per_lane) {
+GemmFigures gemm_figures(Sim &sim, const ProgramRun &run, unsigned format_index, double macs_per_cycle_per_lane) {
   std::vector<uint32_t> cycles(4 * kBuild.cores);
-  sim.dram.read(run.program.symbol("gemm_cycles") + format * kBuild.cores * 16, cycles.data(), cycles.size() * 4);
+  const uint32_t records = run.program.symbol("gemm_cycles") + format_index * kBuild.cores * 16;
+  sim.dram.read(records, cycles.data(), cycles.size() * 4);
   GemmFigures figures;
   for (unsigned core = 0; core < kBuild.cores; ++core) {
     figures.compute = std::max(figures.compute, cycles[4 * core + 2] - cycles[4 * core + 1]);

@@ -34,9 +34,22 @@ V_COMPARE = ["vmseq", "vmsne", "vmslt", "vmsltu", "vmsle", "vmsleu"]
 V_REDUCE = ["vredsum", "vredmax", "vredmaxu", "vredmin", "vredminu", "vredand", "vredor", "vredxor"]
 V_MASK_LOGIC = ["vmand", "vmnand", "vmandn", "vmor", "vmnor", "vmorn", "vmxor", "vmxnor"]
 
+# Floating-point custom-0 instructions by funct6. They need SEW 32, so each
+# group of them sets it and puts the previous SEW and LMUL back afterwards.
+FP_BINARY = {"vfadd": 0x20, "vfsub": 0x21, "vfmul": 0x22, "vfmin": 0x23, "vfmax": 0x24, "vfmacc": 0x25,
+             "vfdot2": 0x26, "vfdot4.e4m3": 0x27, "vfdot4.e5m2": 0x28}
+FP_CVT = 0x29
+FP_REDUCE = {"vfredsum": 0x2C, "vfredmax": 0x2D, "vfredmin": 0x2E}
+FP_NLU_VX = {"vfexp": 0x30, "vfrecmul": 0x31, "vfrsqrtmul": 0x33}
+FP_NLU_UNARY = {"vfrsqrt": 0x32, "vfgelu": 0x34}
+FP_SPECIAL = [0x00000000, 0x80000000, 0x00000001, 0x7F800000, 0xFF800000, 0x7FC00000, 0x7F7FFFFF, 0x00800000,
+              0x3F800000, 0xBF800000, 0x40400000, 0xC0066666, 0x43E00000, 0x47600000, 0x4F000000, 0x3F808000]
+# Share of generator steps that are followed by a floating-point group
+FP_SHARE = 0.06
+
 
 class Body:
-    def __init__(self, rng, core, errors):
+    def __init__(self, rng, core, errors, fp_rng):
         self.rng = rng
         self.core = core
         self.errors = errors
@@ -44,6 +57,10 @@ class Body:
         self.label = 0
         self.sew = 32
         self.lmul = 1
+        # The floating-point groups draw from their own source, so that the
+        # rest of the program stays as it was without them
+        self.fp_rng = fp_rng
+        self.fp_lines = 0
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -246,6 +263,84 @@ class Body:
                  "t3": 28, "t4": 29}
         return names[self.reg()]
 
+    # Floating point
+
+    def fp_emit(self, text):
+        self.emit(text)
+        self.fp_lines += 1
+
+    def fp_custom(self, funct6, funct3, vd, src1, vs2, masked, name):
+        self.fp_emit(f"fm_custom 0x{funct6:02x}, {funct3}, {vd}, {src1}, {vs2}, {0 if masked else 1}  # {name}")
+
+    def fp_group_register(self, lmul, avoid_mask=True):
+        first = 1 if avoid_mask else 0
+        return self.fp_rng.randrange(first, 32 // lmul) * lmul
+
+    def fp_scalar(self):
+        names = list(POOL)
+        return self.fp_rng.choice(names)
+
+    def fp_scalar_number(self, name):
+        return {"t0": 5, "t1": 6, "t2": 7, "a0": 10, "a1": 11, "a2": 12, "a3": 13, "a4": 14, "a5": 15, "a6": 16,
+                "a7": 17, "s6": 22, "s7": 23, "s8": 24, "s9": 25, "s10": 26, "s11": 27, "t3": 28, "t4": 29}[name]
+
+    def fp_vsetvli(self, sew, lmul):
+        avl = self.fp_rng.randrange(1, VLEN_MAX * lmul // sew + 1)
+        self.fp_emit(f"li t6, {avl}")
+        self.fp_emit(f"vsetvli t5, t6, e{sew}, m{lmul}, tu, mu")
+
+    def fp_instruction(self, lmul):
+        rng = self.fp_rng
+        masked = rng.random() < 0.2
+        vd = self.fp_group_register(lmul)
+        vs2 = self.fp_group_register(lmul, avoid_mask=False)
+        vs1 = self.fp_group_register(lmul, avoid_mask=False)
+        kind = rng.random()
+        if kind < 0.4:
+            name = rng.choice(list(FP_BINARY))
+            if rng.random() < 0.5:
+                self.fp_custom(FP_BINARY[name], 0, vd, vs1, vs2, masked, f"{name}.vv")
+            else:
+                self.fp_custom(FP_BINARY[name], 4, vd, self.fp_scalar_number(self.fp_scalar()), vs2, masked,
+                               f"{name}.vx")
+        elif kind < 0.58:
+            code = rng.randrange(8)
+            self.fp_custom(FP_CVT, 2, vd, code, vs2, masked, f"vfcvt.v code {code}")
+        elif kind < 0.72:
+            name = rng.choice(list(FP_REDUCE))
+            scalar_vd = rng.randrange(32)
+            self.fp_custom(FP_REDUCE[name], 0, scalar_vd, rng.randrange(32), vs2, masked, f"{name}.vs")
+            if rng.random() < 0.5:
+                self.fp_emit(f"vmv.x.s {self.fp_scalar()}, v{scalar_vd}")
+        elif kind < 0.86:
+            name = rng.choice(list(FP_NLU_VX))
+            self.fp_custom(FP_NLU_VX[name], 4, vd, self.fp_scalar_number(self.fp_scalar()), vs2, masked, f"{name}.vx")
+        elif kind < 0.94:
+            name = rng.choice(list(FP_NLU_UNARY))
+            self.fp_custom(FP_NLU_UNARY[name], 2, vd, 0, vs2, masked, f"{name}.v")
+        else:
+            # a special value across a group, as an operand for what follows
+            self.fp_emit(f"li t6, 0x{rng.choice(FP_SPECIAL):08x}")
+            self.fp_emit(f"vmv.v.x v{vd}, t6")
+
+    def fp_group(self):
+        lmul = self.fp_rng.choice([1, 2, 4, 8])
+        if self.fp_rng.random() < 0.08:
+            # a floating-point instruction at another SEW, or an illegal
+            # conversion code, traps and is skipped
+            if self.fp_rng.random() < 0.7:
+                self.fp_vsetvli(self.fp_rng.choice([8, 16]), lmul)
+                self.fp_instruction(lmul)
+            else:
+                self.fp_vsetvli(32, lmul)
+                code = self.fp_rng.randrange(8, 32)
+                self.fp_custom(FP_CVT, 2, self.fp_group_register(lmul), code, self.fp_group_register(lmul), False,
+                               f"vfcvt.v code {code}, illegal")
+        self.fp_vsetvli(32, lmul)
+        for _ in range(self.fp_rng.randrange(1, 5)):
+            self.fp_instruction(lmul)
+        self.fp_vsetvli(self.sew, self.lmul)
+
     # Traps
 
     def trap(self):
@@ -297,8 +392,10 @@ class Body:
                    ("vector_memory", 9), ("custom", 4), ("trap", 3)]
         names = [name for name, _ in weights]
         totals = [weight for _, weight in weights]
-        while len(self.lines) < length:
+        while len(self.lines) - self.fp_lines < length:
             getattr(self, self.rng.choices(names, totals)[0])()
+            if self.fp_rng.random() < FP_SHARE:
+                self.fp_group()
         return self.lines
 
 
@@ -626,7 +723,8 @@ def main():
                            window=WINDOW, signature=SIGNATURE, log_entries=LOG_ENTRIES, irq_enable=irq_enable)
     lines = [text]
     for core in range(CORES):
-        body = Body(random.Random(rng.getrandbits(64)), core, args.errors)
+        body = Body(random.Random(rng.getrandbits(64)), core, args.errors,
+                    random.Random(f"floating point {args.seed} {core} {args.errors}"))
         lines.append(f"body_{core}:")
         lines += body.generate(args.length)
         lines.append("  j finish")
