@@ -8,32 +8,41 @@
   .equ LONG_RUNS, 16
   .equ OUT, FM_TCDM_BASE
 
-# Times \runs passes of eight dot products at LMUL 8 that alternate between
-# two accumulators, from the first issue to the reads of both accumulators,
-# and stores the cycles at s0. Uses t0 to t2 and t5.
-.macro timed text_even, text_odd, runs
-  li t2, \runs
+# A routine that runs a0 passes of eight dot products at LMUL 8, which
+# alternate between two accumulators, and leaves in a0 the cycles from the
+# first issue to the reads of both accumulators. Uses t0 to t2 and t5.
+.macro rate_routine name, text_even, text_odd
+\name:
+  mv t2, a0
   csrr t5, mcycle
   .balign 32
-.Lrun\@:
+1:
   .rept 4
   \text_even
   \text_odd
   .endr
   addi t2, t2, -1
-  bnez t2, .Lrun\@
+  bnez t2, 1b
   vmv.x.s t0, v8
   vmv.x.s t1, v16
-  csrr t0, mcycle
-  sub t0, t0, t5
-  sw t0, 0(s0)
-  addi s0, s0, 4
+  csrr a0, mcycle
+  sub a0, a0, t5
+  ret
 .endm
 
-# The short run first, which also brings the code into the caches
-.macro measure text_even, text_odd
-  timed "\text_even", "\text_odd", SHORT_RUNS
-  timed "\text_even", "\text_odd", LONG_RUNS
+# A first run brings the routine into the caches, then a short and a long
+# run are timed and their cycles stored at s0. Uses a0 and what the
+# routine uses.
+.macro measure name
+  li a0, SHORT_RUNS
+  call \name
+  li a0, SHORT_RUNS
+  call \name
+  sw a0, 0(s0)
+  li a0, LONG_RUNS
+  call \name
+  sw a0, 4(s0)
+  addi s0, s0, 8
 .endm
 
   .text
@@ -56,12 +65,12 @@ main:
   li a1, 0xB8C03444
   li a2, 0x3F40BF80
 
-  measure "vfdot4e4_vx 8, 24, 11", "vfdot4e4_vx 16, 24, 11"
-  measure "vfdot4e5_vx 8, 24, 11", "vfdot4e5_vx 16, 24, 11"
-  measure "vfdot2_vx 8, 0, 12", "vfdot2_vx 16, 0, 12"
-  measure "vfdot4e4_vv 8, 24, 0", "vfdot4e4_vv 16, 24, 0"
-  measure "vfdot4e5_vv 8, 0, 24", "vfdot4e5_vv 16, 0, 24"
-  measure "vfdot2_vv 8, 0, 24", "vfdot2_vv 16, 24, 0"
+  measure rate_e4m3_vx
+  measure rate_e5m2_vx
+  measure rate_bf16_vx
+  measure rate_e4m3_vv
+  measure rate_e5m2_vv
+  measure rate_bf16_vv
 
   # the accumulators, for the comparison with the reference
   li t0, OUT
@@ -73,6 +82,13 @@ main:
   fence
   li a0, 0
   j fm_exit
+
+  rate_routine rate_e4m3_vx, "vfdot4e4_vx 8, 24, 11", "vfdot4e4_vx 16, 24, 11"
+  rate_routine rate_e5m2_vx, "vfdot4e5_vx 8, 24, 11", "vfdot4e5_vx 16, 24, 11"
+  rate_routine rate_bf16_vx, "vfdot2_vx 8, 0, 12", "vfdot2_vx 16, 0, 12"
+  rate_routine rate_e4m3_vv, "vfdot4e4_vv 8, 24, 0", "vfdot4e4_vv 16, 24, 0"
+  rate_routine rate_e5m2_vv, "vfdot4e5_vv 8, 0, 24", "vfdot4e5_vv 16, 0, 24"
+  rate_routine rate_bf16_vv, "vfdot2_vv 8, 0, 24", "vfdot2_vv 16, 24, 0"
 
   park_routine
 
