@@ -17,7 +17,6 @@ namespace {
 
 constexpr unsigned kDim = 64;
 constexpr double kGemmTarget = 0.75;
-constexpr unsigned kGroupBytes = 256;
 
 enum class Fp8 { kE4M3, kE5M2 };
 
@@ -56,8 +55,6 @@ uint16_t random_bf16(Random &random) {
   return static_cast<uint16_t>(sign | random.range(124, 130) << 7 | random.range(0, 0x7F));
 }
 
-bool exact_zero_negative(uint32_t bits) { return bits == 0x80000000u; }
-
 // One addition of product terms to an FP32 addend under the rules: an
 // exactly cancelling sum of nonzero terms is +0, and a sum of zeros is -0
 // only when every term is -0. A product of zero has the sign of the XOR of
@@ -69,7 +66,7 @@ struct Term {
 
 uint32_t add_terms(uint32_t addend, const std::vector<Term> &products) {
   Exact sum = exact_f32(addend);
-  bool every_negative_zero = exact_zero_negative(addend);
+  bool every_negative_zero = addend == 0x80000000u;
   for (const Term &term : products) {
     sum = exact_add(sum, term.value);
     every_negative_zero = every_negative_zero && term.value.value == 0 && term.negative;
@@ -160,6 +157,7 @@ std::string test_fp_gemm8(Sim &sim, const Options &options, bool target) {
           accumulator = add_terms(accumulator, products);
         }
         const uint32_t expected = convert(code, accumulator);
+        // the largest finite code of the format
         if ((expected & 0x7F) == (round_exact(Exact{1, 1000}, narrow) & 0x7F)) ++saturated;
         const uint32_t seen = c_packed[(m / 4) * kDim * 4 + n * 4 + m % 4];
         if (seen != expected) {
