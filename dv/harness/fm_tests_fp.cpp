@@ -355,7 +355,10 @@ std::string test_fp_layernorm(Sim &sim, const Options &options) {
     std::vector<uint32_t> bits;
     for (unsigned r = 0; r < kRows; ++r) {
       std::vector<float> row(kRow);
-      const float mean = r == 2 ? uniform(sim.env.random, 2.0, 4.0) : uniform(sim.env.random, -1.0, 1.0);
+      float mean = r == 2 ? uniform(sim.env.random, 2.0, 4.0) : uniform(sim.env.random, -1.0, 1.0);
+      // The row of one value takes a multiple of 2^-8, so that its FP32 sum
+      // and mean are exact and the centred row is exactly zero
+      if (r == 1) mean = std::round(mean * 256.0f) / 256.0f;
       const float spread = r == 2 ? 1.0f : uniform(sim.env.random, 0.5, 4.0);
       for (float &x : row) x = r == 1 ? mean : mean + spread * uniform(sim.env.random, -1.7, 1.7);
       for (float x : row) bits.push_back(f32_bits(x));
