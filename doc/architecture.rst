@@ -270,6 +270,18 @@ specification with the vtype of any older vset still in the pipe. A vector
 instruction waits one cycle in decode if a vset is in execute. vset itself
 executes in execute and commits vl and vtype at write-back.
 
+The floating-point custom-0 instructions go through the same check in
+``fm_core_vdecode``. Each funct6 has its own set of funct3 forms (``.vv``
+and ``.vx`` for the arithmetic and dot products, ``.vv`` alone for the
+reductions, ``.vx`` alone for ``vfexp``, ``vfrecmul`` and ``vfrsqrtmul``,
+the unary form for ``vfcvt``, ``vfrsqrt`` and ``vfgelu``), and any SEW
+other than 32 is illegal. ``vfcvt.v`` with a ``vs1`` field above 7, and
+``vfrsqrt.v`` or ``vfgelu.v`` with a nonzero one, are illegal, and so is
+every funct6 from ``100000`` up that names no instruction. The group
+alignment and masked-``v0`` checks of the other custom instructions apply
+to every instruction except the reductions, for which only ``vs2`` is a
+register group.
+
 For unit-stride and strided accesses, execute forms the byte range. The
 strided offset ``(vl - 1) * stride`` takes two products in the multiplier
 and one more cycle. The memory stage checks that the range lies in the
@@ -778,6 +790,75 @@ multipliers stay still during other operations. Only the valid bits are
 reset. ``o_valid`` is held low during reset. Results have no upper bits: a
 16-bit result is zero-extended to 32 bits, as the model returns it.
 
+Floating-point path
+~~~~~~~~~~~~~~~~~~~
+
+The five floating-point instructions (``vfexp.vx``, ``vfrecmul.vx``,
+``vfrsqrt.v``, ``vfrsqrtmul.vx`` and ``vfgelu.v``) run through the same
+eight stages and reuse the tables and the multipliers of the Q7.8
+instructions. Only stage 1 and stage 8 are new. In stage 1 an FP32 front end
+(``fm_nlu_fp_front``) turns the FP32 operands into the fixed-point operands
+of the shared steps, and in stage 8 a BF16 back end
+(``fm_nlu_bf16_round``) rounds the integer result once. An element issues in
+one cycle like any 32-bit one, ``NLU_LATENCY`` stays 8, and integer and
+floating-point elements can follow each other on every cycle.
+
+.. list-table:: NLU stages of the floating-point instructions
+   :header-rows: 1
+
+   * - Stage
+     - ``vfexp.vx``
+     - ``vfrecmul.vx``, ``vfrsqrt.v``, ``vfrsqrtmul.vx``
+     - ``vfgelu.v``
+   * - 1
+     - unpack, window exponent ``W``, both significands aligned, ``D``
+       and the rounding constant as one multi-operand sum
+     - unpack, table index and position straight from the fraction of the
+       sum or variance, exponent parity, upper 16 significand bits, scale
+     - unpack, ``xq`` rounded toward minus infinity, segment, sign of the
+       line
+   * - 2
+     - shift and saturate ``d`` to Q7.8, ``y = d * LOG2E``
+     - carry
+     - carry
+   * - 3 to 5
+     - as ``vexp``
+     - carry, table read in 5
+     - carry
+   * - 6
+     - as ``vexp``
+     - interpolation
+     - slope and intercept, both negated for a negative line
+   * - 7
+     - ``(n >> 5) * rec``, result exponent ``97 + k``
+     - ``m16 * rec`` or ``m16 * rs`` (``vfrsqrt`` passes ``rs``), result
+       exponent ``sc + 127``
+     - ``slope * xq + 2 * intercept``, result exponent 100
+   * - 8
+     - BF16 rounding or special result
+     - BF16 rounding or special result
+     - BF16 rounding or special result
+
+The front end decides every special result of the specification's table in
+stage 1 (NaN operands, infinities, zero sums and variances, GELU outside
+[-3, 3]) and carries it to stage 8 as a BF16 code, where it replaces the
+rounded value. For ``vfgelu.v`` above 3 that code is the operand itself,
+rounded to BF16 in stage 1. The reciprocal and inverse square root need no
+leading-one search, because the FP32 exponent already gives the scale, so
+stage 2 takes the table operand straight from the fraction bits.
+
+The back end finds the leading one of the 32-bit magnitude, shifts it to
+bit 31, rounds to eight significant bits with ties to even and picks the
+exponent or the exponent plus one by the rounding carry. Stage 7 has
+already added the bias into the exponent, so stage 8 holds no wide add. A
+rounded exponent of 255 or more gives an infinity and one of 0 or less a
+zero, both of the result's sign, so tininess is judged after rounding. The
+result is an FP32 pattern whose low 16 bits are zero.
+
+The scale, sign and special code of a floating-point element ride along
+stages 1 to 6 in registers of their own, which load only for a
+floating-point element, so a Q7.8 softmax does not toggle them.
+
 Shared memory and NLU timing
 ----------------------------
 
@@ -851,7 +932,9 @@ bubbles and 40 resets with elements in flight close the run. Assertions in
 the unit check operand isolation: every stage register holds its value in a
 cycle in which no element that uses it passes. A stage that loaded on the
 wrong condition would keep the results right and only cost power, so only
-these assertions can see it.
+these assertions can see it. The bench also drives the floating-point
+instructions, as the Verification document describes under Floating-point
+checks.
 
 .. list-table:: Results
    :header-rows: 1
@@ -881,6 +964,12 @@ lanes and drive every lane alike. Instructions in different pipes run at the
 same time, and a consumer starts as soon as the element groups it needs have
 been written.
 
+The floating-point instructions need no pipe of their own. The element-wise
+ones and ``vfcvt.v`` run in the multiply pipe, where each lane has a
+floating-point unit (``fm_vfpu``) beside its integer multiplier, the
+reductions run in the ALU pipe and its reduction path, and the NLU
+instructions in the NLU.
+
 .. list-table:: Modules
    :header-rows: 1
 
@@ -898,12 +987,20 @@ been written.
      - ALU pipe control, mask unit, reduction launch, scalar results
    * - ``fm_vreduce``
      - Reduction tree across lanes
+   * - ``fm_vfreduce``
+     - FP32 sum tree of ``vfredsum.vs`` across lanes
    * - ``fm_vlane``
-     - Register-file slice, SIMD ALU, multiply pipe, one ``fm_nlu``
+     - Register-file slice, SIMD ALU, reduction accumulators with their
+       FP32 adder, multiply pipe, one ``fm_nlu``
    * - ``fm_valu_element``
      - One byte, halfword or word slice of the lane ALU
    * - ``fm_vmul``
-     - Seven-stage multiply pipe of one lane
+     - Seven-stage integer multiply pipe of one lane
+   * - ``fm_vfpu``
+     - Floating-point unit of one lane's multiply pipe, with its three
+       paths ``fm_vfpu_fma``, ``fm_vfpu_dot2`` and ``fm_vfpu_convert``
+   * - ``fm_vfadd``
+     - Four-stage FP32 adder of the lane accumulators and the sum tree
    * - ``fm_vlsu``
      - Load-store unit: instruction slots, decode register, entry rules, fault record, completion
    * - ``fm_vlsu_gen``
@@ -959,6 +1056,23 @@ complete, so their write range stays whole until then, and their consumers
 wait for completion. Mask logic, loads and every element-wise operation
 release their destination group by group.
 
+The sequencer turns the floating-point custom-0 codes into micro-ops of the
+existing pipes, all at 32-bit elements:
+
+* funct6 ``11xxxx`` goes to the NLU with op ``{funct6[5], funct6[2:0]}``,
+  which gives ``NLU_FEXP`` to ``NLU_FGELU``;
+* ``vfredsum``, ``vfredmax`` and ``vfredmin`` become the ALU micro-ops
+  ``ALU_FREDSUM``, ``ALU_FREDMAX`` and ``ALU_FREDMIN`` with a reduction
+  destination, like ``vredsum.vs``;
+* every other one goes to the multiply pipe with op ``{1, fpu_op}``, where
+  the ``vs1`` field of ``vfcvt.v`` picks the conversion and names no
+  register. ``vfmacc``, ``vfdot2`` and ``vfdot4`` also read ``vd``.
+
+Bit 5 of a multiply-pipe op tells the lanes whether the integer multiplier
+or the floating-point unit takes the group. Everything else (the scoreboard
+ranges, chaining and the bank rules) treats these micro-ops as it treats the
+integer ones of the same pipe.
+
 For example, in ``vle16.v v8`` followed by ``vredmax.vs v24, v8, v8`` the
 reduction reads group 0 of ``v8`` in the cycle after the load has written
 it, and runs one group behind the load.
@@ -976,7 +1090,8 @@ it, and runs one group behind the load.
        mask unit's queue instead.
    * - Multiply
      - 7
-     - At most one 16x16 multiply per stage
+     - At most one 16x16 multiply per stage. Integer and floating-point
+       operations alike.
    * - NLU
      - 9
      - One operand register and ``NLU_LATENCY`` cycles. A 16-bit group
@@ -986,7 +1101,14 @@ it, and runs one group behind the load.
      - 8 or 9 (large), 7 or 8 (small)
      - Launched two cycles after the last group, then one combining level
        per stage. One cycle more when W1 of bank 0 is already booked for
-       the first cycle (see the port rules).
+       the first cycle (see the port rules). Also ``vfredmax.vs`` and
+       ``vfredmin.vs``.
+   * - FP32 sum tree
+     - 34 or 35 (large), 26 or 27 (small)
+     - ``vfredsum.vs``: launched ``FSUM_LAUNCH_DELAY`` (6) cycles after the
+       last group, once the lane adders have returned it, then
+       ``fsum_tree_latency`` (28 or 20) cycles in the tree. The same
+       fallback of one cycle.
 
 Lanes
 ~~~~~
@@ -1019,8 +1141,8 @@ set of users:
    * - R1
      - VLSU index, multiply ``vs1``, ALU ``vs1``
    * - R2
-     - multiply ``vd`` (accumulator of ``vmacc`` and the dot products),
-       NLU ``vs2``
+     - multiply ``vd`` (accumulator of ``vmacc``, ``vfmacc`` and the dot
+       products), NLU ``vs2``
    * - R3
      - VLSU store data
    * - W0
@@ -1042,7 +1164,9 @@ The port rules are:
   the multiply pipe seven and the NLU nine, and the reduction result comes
   ``REDUCE_LAUNCH_DELAY + log2(4 * LANES) + 2`` cycles after the last group
   of a reduction (8 in the large build, 7 in the small one) or one cycle
-  later, always into bank 0 of lane 0. A group issues only if W1 of its
+  later, always into bank 0 of lane 0. A ``vfredsum.vs`` books its result
+  ``fsum_write_delay(LANES)`` cycles after its last group (34 and 26) or
+  one cycle later, in the same way. A group issues only if W1 of its
   bank is free in its
   write cycle. A 16-bit NLU group issues in two cycles, one element at a
   time, and each of the two issues books W1 of the group's bank for its own
@@ -1096,6 +1220,13 @@ A stream writes bank 0 only every other cycle, so one of the two cycles is
 always free. The arbiter tells the tree which cycles are reduction slots
 (``o_tree_slot``).
 
+The FP32 sum tree has slots of its own (``o_tree_slot[TREE_FSUM]`` beside
+``TREE_INT``), and the arbiter asserts that a cycle belongs to one tree at
+most (``p_one_tree_slot``). No other pipe books W1 as far ahead as a
+``vfredsum.vs`` result, so the sum finds its own cycle free at booking
+time. A later integer reduction or pipe group that meets the booked cycle
+takes the fallback or waits, as it would for any other booking.
+
 One case still waits longer. A 16-bit NLU group books W1 of its bank for
 two cycles in a row, so an NLU stream holds each bank for two cycles in
 every four, and a pipe that alternates banks beside it issues only every
@@ -1130,6 +1261,173 @@ slot of a word, and after the last group the tree combines the
 ``4 * LANES`` values and the scalar ``vs1[0]`` and writes element 0 of
 ``vd``. ``vwredsum`` and ``vwredsumu`` extend the elements before
 accumulating, so a softmax row of 16-bit exponentials sums to 32 bits.
+``vfredmax.vs`` and ``vfredmin.vs`` use the same one-cycle loop and the
+same tree, with an FP32 compare and select (``red_fp_min_max``) in place of
+the integer one. It reads subnormals as zeros, puts -0 below +0 and drops a
+single NaN, and its identity is the canonical NaN, so these two keep the
+integer reductions' latency. ``vfredsum.vs`` needs an FP32 add, which does
+not fit one cycle, and has its own adders (see below).
+
+Lane floating-point unit
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``fm_vfpu`` sits beside ``fm_vmul`` in the lane's multiply pipe. Both take
+the same operand registers (``vs2``, ``vs1`` or the scalar, and the old
+``vd``), each gets a valid of its own from bit 5 of the op, and the lane
+writes the result of whichever unit has one. Both take ``MUL_STAGES`` (7)
+cycles, so the W1 booking, the odd write delay and the chaining of the
+multiply pipe stay as they were, and at most one of the two has a result
+in any cycle (``p_mul_one_result``).
+
+Inside, three paths each form an exact signed sum by stage 5: a fused
+multiply-add path for ``vfadd``, ``vfsub``, ``vfmul``, ``vfmacc`` and both
+``vfdot4`` formats, a BF16 path for ``vfdot2``, and a conversion path for
+``vfcvt.v``, ``vfmin`` and ``vfmax``. Stage 6 normalizes the selected sum
+and stage 7 rounds it to 24 bits and packs it, with the flush below 2^-126
+and the overflow to infinity. Special results (NaN, infinities, sums of
+zeros with their sign) are found in stage 1 and bypass the rounding.
+
+.. list-table:: Stages of ``fm_vfpu``
+   :header-rows: 1
+
+   * - Stage
+     - Fused multiply-add path
+     - ``vfdot2`` path
+     - Conversion path
+   * - 1
+     - unpack and flush, special results, low and high 12x12 partial
+       products of the significands, or the four exact FP8 products, addend
+       distance
+     - both 8x8 products, ``vd`` aligned to the low product
+     - ``vfmin``, ``vfmax`` and the conversions to FP32 finished, shift
+       and exponent field of a narrowing conversion
+   * - 2
+     - the two middle 12x12 partial products, addend shifted into the
+       120-bit window, FP8 products reduced to two rows
+     - first step: low product plus ``vd``
+     - narrowing: shift, guard and sticky bits
+   * - 3
+     - three rows to two, low 40-bit piece of the sum
+     - first step normalized, distance of the second
+     - round to nearest even
+   * - 4
+     - middle 40-bit piece
+     - first step rounded to FP32, flushed or overflowed, aligned to the
+       high product
+     - code assembled, saturated, signed
+   * - 5
+     - high 40-bit piece, magnitude
+     - second step: high product plus the first step's result
+     - int32 magnitude for ``I32_TO_F32``, everything else bypasses
+   * - 6
+     - normalize (shared)
+     - normalize (shared)
+     - normalize (shared)
+   * - 7
+     - round and pack (shared)
+     - round and pack (shared)
+     - round and pack (shared)
+
+An FP32 operation multiplies the two 24-bit significands as four 12x12
+partial products, two in stage 1 and two in stage 2, so each stage holds
+about one 16x16 multiply. ``vfadd`` and ``vfsub`` run as ``a * 1.0 + b``,
+and ``vfmul`` as ``a * b + (-0)``, so all of them share one datapath. The
+long add is the 120-bit sum of the product rows and the aligned addend. It
+is split into three 40-bit pieces in stages 3, 4 and 5, each piece formed
+with and without a carry-in and selected by the carry of the piece below.
+An addend so far above the product that it would leave the window is
+clamped at the top, and the product then only contributes a sticky bit.
+
+``vfdot4`` is exact because every FP8 product is. A product of two FP8
+codes has at most eight significant bits and is a multiple of 2^-32 (E5M2
+subnormals squared), so stage 1 places each product as a fixed-point term
+with its LSB, 2^-32, at bit 26 of the window. Stage 2 reduces the four terms
+and their complement corrections to two rows by carry-save adds, and from
+there the terms follow the same three-row add as an FP32 product. No bit of
+a product is dropped, ``vd`` joins as the addend with a sticky bit for any
+of its bits below the window, and stage 7 rounds once. When the four
+products cancel exactly and ``vd`` is not zero, the result is ``vd`` itself,
+because it may lie far below the window. For example, ``vd`` = 2^24 with two
+products of 1.0 gives 2^24 + 2, where two FP32 additions would give 2^24.
+
+``vfdot2`` has two fused steps, and the path lays them out so that they fill
+the seven stages. The first step (low halves and ``vd``) multiplies in
+stage 1, adds in stage 2 in a 56-bit step window, normalizes in stage 3 and
+rounds to an FP32 result in stage 4. Stage 4 also aligns that result
+against the high product, so the second step adds in stage 5 and uses the
+shared normalize and round of stages 6 and 7. The rounded first step keeps
+its carry as a 25th bit, so the alignment in stage 4 does not wait for the
+rounding to settle the exponent. The first step's result is flushed,
+overflowed or made NaN as an FP32 result before the second step sees it.
+
+The narrowing conversions (to BF16, E4M3, E5M2 and int32) have their own
+rounding in stages 2 to 4 and never use the shared back end. Stage 1 counts
+the exponent field of an FP8 result from the format's minimum, so in stage 4
+a rounding carry into the next binade, or a subnormal that rounds up to the
+smallest normal, moves the field with one add. A code above the largest
+finite value, and an infinity, saturate there. Only ``I32_TO_F32`` passes a
+magnitude to stages 6 and 7, because it rounds to 24 bits like the
+arithmetic.
+
+Each path owns its register sets 1 to 4 and loads them only for its own
+operations, and the registers after stages 5 and 6 load only for a
+floating-point group. The unit
+runs on the lane's gated multiply clock, so it sits behind ``u_mul_gate``
+with ``fm_vmul``. An INT8 kernel clocks the multiply pipe but never loads a
+register of ``fm_vfpu``, which therefore holds its values, and ``fm_vmul``
+likewise holds during a floating-point kernel. Assertions at the end of each
+path check that every set holds while its load is low.
+
+FP32 sum reduction
+~~~~~~~~~~~~~~~~~~
+
+``vfredsum.vs`` adds in the fixed order of the specification, and the
+hardware is arranged to follow it. At SEW 32 each lane sees one element per
+group. The lane sends the element of group ``g`` through a four-stage
+pipelined adder (``fm_vfadd``) into accumulator ``g mod 4``, so an
+accumulator gets a new element at most every fourth cycle, and its previous
+sum is back by then. At full rate the sum of group ``g`` returns in the very
+cycle that group ``g + 4`` reads it, and the lane bypasses it. The first
+group sets all four accumulators to -0, and an inactive element does not
+enter the adder at all.
+
+``fm_vfadd`` orders its operands by magnitude in stage 1, aligns the smaller
+one with guard, round and sticky bits in stage 2, adds or subtracts and
+counts leading zeros in stage 3, and normalizes, rounds and packs in stage
+4. Because the larger magnitude comes first, the difference is never
+negative. ``FADD_LATENCY`` is 4, and the stage registers load only with a
+valid.
+
+The last group leaves the lane adders ``FADD_LATENCY`` cycles after it
+enters them, so the sum is launched into its tree ``FSUM_LAUNCH_DELAY``
+(``REDUCE_LAUNCH_DELAY + FADD_LATENCY``, 6) cycles after the last group's
+issue instead of two. The tree (``fm_vfreduce``) pairs the ``4 * LANES``
+accumulators as the integer tree does, with one ``fm_vfadd`` per level
+instead of one adder per node. The first level walks its ``2 * LANES``
+pairs from the launch register, one per cycle, each later level keeps the
+first result of a pair and adds the second as it arrives, and one more
+adder adds ``vs1[0]``. That gives ``2 * LANES + FADD_LATENCY * (log2(4 *
+LANES) + 1)`` cycles, 28 in the large build and 20 in the small one, and a
+write ``fsum_write_delay`` cycles (34 and 26) after the last group's issue.
+Up to ``FSUM_IN_FLIGHT`` (2) sums can be past their last group and not yet
+written.
+
+The ALU controller holds back the first group of a reduction in two cases.
+Any reduction waits until the last sum of a ``vfredsum.vs`` has left the
+lane adders, since it would otherwise overwrite the accumulators that the
+adders still return into. A ``vfredsum.vs`` also waits until the tree has
+walked the first level of the one before and a context is free. The lane's
+ALU clock gate stays open while its adder holds an element
+(``fsum_pending_r``), so a pipe that has issued its last group still
+returns the sums to the accumulators. The integer reductions,
+``vfredmax.vs`` and ``vfredmin.vs`` keep their latency of 8 or 9 cycles,
+which the Q7.8 softmax relies on.
+
+For example, with ``LANES`` = 4 and LMUL 8 a ``vfredsum.vs`` has 16 groups.
+Lane 0 adds elements 0, 16, 32 and 48 into accumulator 0 and elements 4,
+20, 36 and 52 into accumulator 1, and so on. The last group issues in cycle
+``t``, the sum is launched into the tree in ``t + 6``, and element 0 of ``vd`` is
+written in ``t + 34``, or ``t + 35`` if that cycle was taken.
 
 Mask unit
 ~~~~~~~~~
