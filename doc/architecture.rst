@@ -1821,6 +1821,10 @@ Decisions for the specification
 Area
 ~~~~
 
+The figures of this section were taken before the floating-point units were
+added, so ``fm_vfpu``, ``fm_vfadd``, ``fm_vfreduce`` and the NLU's front and
+back ends are not in them.
+
 A vector unit of the large build maps to 405,226 ASAP7 cells, about nine times
 the 45,627 of the scalar core beside it (``make synth SYN_TOP=fm_core``). The
 table splits them by submodule, as ``make synth SYN_TOP=fm_vector
@@ -1911,7 +1915,9 @@ beside ``vmul.vv`` and ``vadd.vv``; compares at every SEW and LMUL beside
 dot products and an NLU stream; a reset in the middle of traffic
 followed by a load in the first cycle after it; and an LMUL 8 ``vexp.vx``
 at SEW 16 beside sixteen back-to-back ``vadd.vv`` or ``vmul.vv`` at LMUL 1
-and beside two LMUL 8 ``vle32.v``, each stream also run alone.
+and beside two LMUL 8 ``vle32.v``, each stream also run alone. The
+floating-point cases that follow these are described in the Verification
+document, under Floating-point checks.
 
 Three directed runs follow the full one on each build and seed. In
 ``masked_hold`` a masked access whose last batch is held by one lane's
@@ -1982,7 +1988,8 @@ took the softmax from 237 to 232 cycles and from 491 to 477 in the small
 build, and the full request rate of the load-store unit to 229 and 461.
 The figures of this table and the kernel totals below (250 cycles for the
 softmax row, 88.0% for the GEMM) are those of the last runs of
-``make test-vector`` and ``make test-top`` on the present RTL. The two
+``make test-vector`` and ``make test-top`` before the floating-point units
+were added. The two
 profiles below were taken before the lane requests were registered and the
 load-store unit took five instructions, and have not been taken again.
 
@@ -2754,10 +2761,12 @@ the banks it writes, but no NLU. These gates are placed in ``fm_vlane`` and
      - Bank ``b`` of lane ``l``, 32 rows of 32 bits
      - A W0 or W1 write into the bank in this cycle
    * - ``g_lane[l].u_lane.u_alu_gate``
-     - ALU operand and result registers, reduction accumulators
-     - An ALU issue in this cycle, or a group in execute (``alu_valid_r``)
+     - ALU operand and result registers, reduction accumulators and their
+       FP32 adder
+     - An ALU issue in this cycle, a group in execute (``alu_valid_r``), or
+       a sum in the adder (``fsum_pending_r``)
    * - ``g_lane[l].u_lane.u_mul_gate``
-     - Multiply operand registers and ``fm_vmul``
+     - Multiply operand registers, ``fm_vmul`` and ``fm_vfpu``
      - A multiply issue in this cycle, or a valid stage in the multiply
        controller's delay line
    * - ``g_lane[l].u_lane.u_nlu_gate``
