@@ -800,6 +800,140 @@ prints one result line, for example
        all 288 were shut before and after on seeds 1 to 3.
      -
 
+   * - ``fp_gemm8``
+     - both
+     - Every core of cluster 0 runs a 64x64x64 FP8 GEMM from shared memory,
+       first with E4M3 and then with E5M2 codes that the harness draws
+       (mostly 2^-3 to 2^2, with zeros, subnormals and values that saturate
+       the result, no NaN or infinity). B is packed four k to a word, and a
+       block of four rows by VLMAX columns at LMUL 4 keeps one FP32
+       accumulator per row, fed by ``vfdot4.vx`` with the A word of its row.
+       The block is converted back to the operands' format and packed four
+       rows to a word. Every code of C must equal the harness's own
+       arithmetic (exact products, one rounding per four k, then the
+       conversion) and the reference. The result line gives MACs per cycle
+       against a peak of 4 per lane.
+     -
+   * - ``fp_gemm8_target``
+     - large
+     - ``fp_gemm8``, failing below 75% of the FP8 peak over the compute
+       loop for either format.
+     -
+   * - ``fp_gemm16``
+     - both
+     - The same GEMM with BF16 codes (2^-3 to 2^3, zeros and subnormals), B
+       packed two k to a word, ``vfdot2`` and a conversion to BF16. The
+       harness forms each element as two fused steps per pair of k, low
+       halves first. The peak is 2 MACs per cycle per lane.
+     -
+   * - ``fp_softmax``
+     - both
+     - Every core of cluster 0 runs a 256-element FP32 row and a
+       256-element BF16 row, each twice (cold, then warm), with
+       ``vfredmax.vs``, ``vfexp.vx``, ``vfredsum.vs`` and ``vfrecmul.vx``
+       over strips of VLMAX elements. The BF16 row is unpacked and packed
+       again with shifts. Rows are random, all equal or one-dominant, so
+       that every kind appears on both builds. Every probability must lie
+       within 2^-7 of float64, an FP32 result must have its low half zero,
+       and the output must equal the reference. The result line gives the
+       warm cycles of every core.
+     -
+   * - ``fp_layernorm``
+     - both
+     - Every core of cluster 0 normalizes three 256-element FP32 rows (a
+       random row, a row of one value, and a random row far from zero):
+       the mean and the variance with the FP32 arithmetic, then
+       ``vfrsqrtmul.vx`` with the variance plus 2^-16. Each result must
+       have its low half zero and lie within 2^-7 relative plus half a
+       BF16 step plus 2^-12 of float64, and the row of one value must give
+       +0 throughout.
+     -
+   * - ``fp_gelu``
+     - both
+     - Hart 0 runs ``vfgelu.v`` on 512 inputs: every breakpoint (and the
+       Q3.12 code of -2.1) with three FP32 steps, three BF16 steps and three
+       2^-12 steps either side, the extremes and special inputs, and the rest
+       of [-8, 8] evenly spaced. Inside [-8, 8] each result must lie within
+       0.03 of float64 GELU, a NaN must give the canonical NaN, and every
+       low half must be zero.
+     -
+   * - ``fp_convert``
+     - both
+     - Hart 0 runs all eight conversions on 256 inputs (special values, the
+       FP8 and BF16 ties and limits, int32 limits and halves, narrow codes
+       with ones above them, then random words), then packs FP32 rows four
+       to a word as E4M3 and E5M2 and two to a word as BF16, as for a next
+       layer, and unpacks them with shifts alone, the other codes still
+       above. Every word must equal the harness's own conversion.
+     -
+   * - ``fp_chain``
+     - both
+     - Every core of cluster 0 and of the last cluster runs every ordered
+       pair of producer and consumer among the floating-point instructions,
+       loads, stores, the ALU, the multiply pipe, the NLU and the reductions,
+       as read after write, write after read and write after write at SEW 32
+       and LMUL 1 to 8, each result stored by a chained store.
+     -
+   * - ``fp_rules``
+     - both
+     - Hart 0 runs every floating-point instruction masked with a tail
+       (``vl`` = VLMAX - 3) and from ``vstart`` 3 (``vl`` = VLMAX - 1), and
+       stores the whole groups. Every instruction at SEW 8 and 16 must trap
+       and leave ``vd`` as it was. Illegal conversion codes, forms and
+       funct6 codes, misaligned groups, a masked ``vd`` of ``v0`` and the
+       reductions from a nonzero ``vstart`` must trap, the last ones with
+       ``vstart`` left set.
+     -
+   * - ``fp_interrupt``
+     - both
+     - Every core of cluster 0 runs a long stream of floating-point
+       instructions, and the host rings cluster 0's doorbell 12 times, 40 to
+       400 cycles apart. Every core must take every ring as a machine
+       external interrupt, at least one interrupt must land inside the
+       floating-point loop, and the results must equal the reference.
+     -
+   * - ``fp_debug_halt``
+     - both
+     - The same stream. The debugger halts core 0 at random times, up to 40
+       times or until four halts land inside the loop. At each of those,
+       ``vstart`` must read 0 and ``vl`` the stream's VLMAX, and the results
+       must equal the reference.
+     -
+   * - ``fp_reduce``
+     - both
+     - Every core of cluster 0 and of the last cluster runs the three
+       floating-point reductions at every LMUL, masked and unmasked, alone
+       and beside the other pipes, then long sums in which each result is
+       the scalar of the next, the destination used as scalar and source,
+       a source from the NLU overwritten by the multiply pipe, integer
+       reductions on either side, and back-to-back sums and a maximum that
+       read each other's results. A reduction started at a nonzero
+       ``vstart`` may run or trap, and the handler goes on after it.
+     -
+   * - ``fp_nlu_convert``
+     - both
+     - Every core of cluster 0 and of the last cluster issues every
+       conversion alternating with as many ``vfexp.vx``, at LMUL 1 to 4 and
+       masked among them, stores the results and feeds them back as the
+       next sources, so that the multiply pipe and the NLU round in the
+       same cycles.
+     -
+   * - ``fp_nlu_corners``
+     - both
+     - Hart 0 runs every floating-point NLU instruction on 32 inputs, the
+       ``.vx`` forms against 16 scalars each. Every result must have its
+       low half zero and equal the first matching row of the
+       specification's table of special results, or its worked example, and
+       every worked example must be among the inputs.
+     -
+   * - ``fp_rate``
+     - both
+     - Hart 0 times runs of 4 and 16 passes of eight back-to-back
+       ``vfdot4.e4m3``, ``vfdot4.e5m2`` and ``vfdot2`` at LMUL 8, in
+       ``.vx`` and ``.vv`` form, on warm code. The rate from the difference
+       must reach 4 FP8 or 2 BF16 MACs per cycle per lane.
+     -
+
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
 would read values whose timing the reference cannot follow. Core 0 of each
@@ -817,6 +951,18 @@ without the trace only the loads after the second flag are compared with
 the reference. The reset tests and ``mesh_bank`` compare end state only,
 and ``dma_queue``, ``reset_qchannel_traffic``, ``reset_epoch`` and
 ``reset_epoch_load`` check themselves.
+
+The floating-point tests are compared with the reference as the others
+are, and those that name the harness's own arithmetic also check their
+results against it. That arithmetic (``dv/harness/fm_fp_check.h``) works on
+exact values and is written apart from the reference model.
+``fp_gelu``, ``fp_convert``, ``fp_rules``, ``fp_nlu_corners``,
+``fp_interrupt`` and ``fp_debug_halt`` run on the small build only in
+``make test``, like the other tests of logic that one hart or cluster has
+once. ``fp_gemm8`` and ``fp_nlu_convert`` leave their large-build runs to
+``make test-top-release``, because ``fp_gemm8_target`` runs the same FP8
+GEMM with every check on the large build, and a conversion stream beside
+the NLU loads each lane as it does in the small build.
 
 Kernel figures
 ~~~~~~~~~~~~~~
@@ -1000,7 +1146,16 @@ memory, AMOs, LR/SC loops, short forward branches, ``vsetvli`` with every
 SEW and LMUL, vector arithmetic (masked and unmasked), compares and mask
 logic, reductions including the widening ones, unit-stride, strided
 (including a 128-byte stride that puts every lane on one bank) and
-indexed accesses, and the custom-0 instructions. Misaligned accesses,
+indexed accesses, and the custom-0 instructions. After 6% of the generator
+steps comes a group of one to four floating-point
+instructions at SEW 32 and a random LMUL (arithmetic, dot products and
+``vfmacc`` in ``.vv`` and ``.vx`` form, conversions, the reductions, some
+with a ``vmv.x.s`` of their result, the NLU instructions, and special values
+spread over a group), after which the previous SEW and LMUL are set again.
+A few of these groups first run one instruction at SEW 8 or 16, or a
+conversion code above 7, which must trap. The floating-point groups draw
+from a random source of their own, so the rest of a seed's program does not
+change with them. Misaligned accesses,
 ``ecall``, illegal vector instructions and bus errors trap into a handler
 that logs cause, ``mtval``, ``vstart`` and ``mepc`` and skips the
 instruction. At the end every core writes its registers, vector registers,
@@ -1354,7 +1509,11 @@ reported.
 The cover properties sit in ``dv/harness/fm_dv_cover_nlu.sv`` and
 ``dv/harness/fm_dv_cover_cluster.sv``, which ``fm_dv_cover_bind.sv`` binds
 into every ``fm_nlu`` and ``fm_cluster`` of both top-level builds, and into
-the NLU of the NLU testbench. The cluster's points take their reset from
+the NLU of the NLU testbench. The unit bench of the lane floating-point unit
+has its own (``dv/tb/vfpu/fm_dv_cover_vfpu.sv`` and
+``fm_dv_cover_vfadd.sv``, the ``vfpu_`` and ``vfadd_`` rows of the list), on
+operand classes, special results, rounding ties, cancellation to zero,
+flushes, overflows and saturation, and issue back to back or after a gap. The cluster's points take their reset from
 the event unit's cluster reset input, which is high while the cluster
 runs.
 
@@ -1988,6 +2147,194 @@ four ``counters`` mutants took 125 s on two jobs with an empty compiler
 cache. Two of them were caught by the unit's own assertions on the carry
 flags before the model's checks ran.
 
+Floating-point checks
+---------------------
+
+The floating-point instructions are checked in three layers. The C++
+reference model (``dv/model/fm_fp_model.cpp``) is compared with independent
+implementations of the numeric rules. The lane unit, its adder, the NLU and
+the vector unit are compared with that model bit for bit in their own
+benches. The top-level tests of the Tests section then run the
+instructions from programs, against the reference and, for the kernels,
+against float64 or the harness's own exact arithmetic.
+
+Model against SoftFloat and ml_dtypes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-fp-model`` builds the model with a small batch interface into a
+shared library and runs ``dv/scripts/fp_check.py`` on it. The script computes
+the expected results itself:
+
+* FP32 addition, subtraction, multiplication, fused multiply-add (``vfmacc``
+  and both steps of ``vfdot2``) and the int32 conversions come from Berkeley
+  SoftFloat (``softfloatpy``) with round to nearest even and tininess after
+  rounding. The script flushes subnormal inputs and tiny results and makes
+  NaNs canonical around it, as the rules say.
+* ``vfmin`` and ``vfmax`` use SoftFloat's compares with the RISC-V rules for
+  NaNs and signed zeros.
+* The conversions between FP32 and BF16, E4M3 and E5M2 come from the
+  ``ml_dtypes`` package, with the saturation, canonical NaNs and tininess
+  rule applied to its results.
+* ``vfdot4`` is formed from the FP8 values that ``ml_dtypes`` decodes,
+  summed exactly as rationals and rounded once.
+* The reductions follow the order of the specification with SoftFloat
+  additions, for four and for two lanes.
+
+.. list-table:: Cases of ``make test-fp-model``
+   :header-rows: 1
+
+   * - Check
+     - Cases
+   * - ``vfadd.vv``, ``vfsub.vv``, ``vfmul.vv``
+     - 120,000 each: every operand class, alignment and sticky bits,
+       cancellation, ties, results near 2^-126 and 2^128
+   * - ``vfmin.vv``, ``vfmax.vv``
+     - 60,000 each, a quarter of them against the negated operand
+   * - ``fm_fp_add``, ``fm_fp_max``, ``fm_fp_min``
+     - 20,000 each (the helpers of the reductions)
+   * - ``vfmacc.vv``
+     - 120,000, with addends that cancel the product
+   * - ``vfdot2.vv``
+     - 60,000, a third with a high product that cancels the low one
+   * - ``vfdot4``, each format
+     - every pair of FP8 codes in every byte beside -0 products and a -0
+       ``vd`` (65,536), and 100,000 random quadruples with cancelling pairs,
+       zeros of both signs and cancelling addends
+   * - Conversions from BF16, E4M3 and E5M2
+     - every code, with random bits above it
+   * - Conversions to BF16, E4M3 and E5M2
+     - every representable value, the midpoints and their neighbours,
+       values beyond the largest, and 800,000 dense and random words
+   * - FP32 to int32 and back
+     - 120,018 and 120,009 words: random values, ties, and the limits
+   * - Unused conversion code
+     - 16 words, which must give 0
+   * - ``vfredsum.vs``, ``vfredmax.vs``, ``vfredmin.vs``
+     - 400 vectors each for four and for two lanes, masked and unmasked
+
+The closing line is ``fp-model: N passed, M failed``, where each row of the
+script's output counts once. A missing package fails the check.
+
+Lane unit bench
+~~~~~~~~~~~~~~~
+
+``make test-vfpu`` runs ``fm_vfpu`` and ``fm_vfadd`` side by side in
+``dv/tb/vfpu`` on seeds 1 to 3, each with every flop randomized at time
+zero. Every result is compared through DPI-C with ``fm_fp_element`` or
+``fm_fp_add`` of the model and must come exactly ``MUL_STAGES - 1`` or
+``FADD_LATENCY`` cycles after its operands. An output that changes with no
+result valid fails, and idle inputs carry random values that the units must
+not take. The bench first checks the model itself against worked examples
+of the rules and then sends them to the unit. Directed cases follow: every
+pair of operand classes (every triple for ``vfmacc``), every FP8 code pair
+as one product term in both formats, extreme FP8 dot products with signed
+zeros and exact cancellation, the halfway cases of every rounding, results
+near 2^-126 and 2^128, sums that cancel exactly, ``vfdot2`` whose first step
+rounds or cancels, and every narrow code through the conversions both ways.
+The adder gets every pair of its value table and alignment, cancellation
+and range cases. Then come 400,000 random elements and 200,000 random sums,
+half with gaps and half back to back, and 40 resets with operations in
+flight. Cover properties on operand classes and rounding corners
+(``fm_dv_cover_vfpu.sv``, ``fm_dv_cover_vfadd.sv``) are listed in
+``dv/coverage/cover_points.tsv``, and the bench reports its coverage as the
+unit ``vector floating-point unit``.
+
+NLU bench and accuracy
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-nlu`` drives the floating-point instructions in the same bench
+as the Q7.8 ones, against ``fm_nlu_op`` with funct6 0x30 to 0x34. It sends
+every pair of 26 corner operands to each of them (zeros, subnormals, the
+smallest normal, infinities, NaNs, values at the overflow and underflow
+edges of ``vfexp``), every example of the specification, checked against
+the model and the specification's number, each GELU breakpoint with two
+FP32 steps either side, every BF16 code of each instruction (against five
+scalars for the ``.vx`` ones), and 400,000 random FP32 operands, with
+``x`` and ``max`` often close for ``vfexp``. The floating-point operations
+are also part of the random mix of all ten operations and of the resets
+with elements in flight.
+
+``make test-nlu-accuracy`` measures the model's BF16 results against
+float64 NumPy and ``scipy.special.erf``. The RTL equals the model bit for
+bit in ``make test-nlu``, so the figures hold for both.
+
+.. list-table:: Floating-point rows of ``make test-nlu-accuracy``
+   :header-rows: 1
+
+   * - Check
+     - Inputs
+     - Bound
+   * - ``vfgelu.v``
+     - every BF16 code in [-8, 8], and a dense FP32 set in [-8, 8]
+       (uniform and log-spaced, with the zeros and subnormals)
+     - 0.03 absolute
+   * - ``vfrsqrt.v``
+     - every positive normal BF16 code, and 2^21 random positive normal
+       FP32 words
+     - 2^-7 relative
+   * - ``vfrsqrtmul.vx``
+     - every BF16 variance in [2^-40, 2^40], each with a random ``x`` in
+       [-64, 64]
+     - 2^-7 relative
+   * - Softmax
+     - 256-element rows through ``vfredmax.vs``, ``vfexp.vx``,
+       ``vfredsum.vs`` and ``vfrecmul.vx`` in LMUL 8 strips, for four and two
+       lanes: 240 random rows (offsets up to 1000, spreads 0.25 to 64, and
+       rows of BF16 values), 8 all-equal rows and 64 one-dominant rows
+     - 2^-7 absolute per probability
+
+Every result must also have its low 16 bits zero, and 43 special results
+of the specification's table are checked by value. The measured worst
+errors are in the Interface specification, Floating-point accuracy.
+
+Vector unit bench
+~~~~~~~~~~~~~~~~~
+
+``make test-vector`` takes its expected values for the floating-point
+instructions from ``fm_fp_element`` and ``fm_fp_reduce`` of the model,
+through DPI-C. The element-wise cases sweep the fifteen kinds (the nine
+arithmetic and dot-product codes, ``vfcvt.v`` and the five NLU
+instructions) in every form, at LMUL 1 to 8, masked and unmasked, with a
+short ``vl`` in a quarter of them and a nonzero ``vstart`` in a fifth, and
+now and then in place. Directed cases follow: sums that cancel exactly, 24
+dot products that accumulate into the same ``vd`` back to back, chains
+through loads, the ALU and both multiply units (``vfmul``, ``vfadd.vx``,
+the conversion to BF16, ``vsll.vi`` by 16, ``vfdot2`` and a store) and
+through the NLU (``vfexp.vx``, ``vfmul``, the conversion to E4M3,
+``vfdot4.e4m3`` and ``vfgelu.v``), integer and floating-point operations
+alternating in the multiply pipe on shared registers, and a conversion
+stream beside a ``vfexp.vx`` stream. An LMUL 8 ``vfmul.vx`` chained into
+``vmax.vx`` must let every group of the maximum issue at most two cycles
+after the multiply wrote it, with at most one lost read port. Random
+sequences of 300 steps mix floating-point instructions with integer and
+memory ones on few registers, once more with 150 steps under 50% bank
+stalls.
+
+The reduction cases run each floating-point reduction at LMUL 1 to 8 with
+several value mixes (normal values, pairs that cancel, values near the
+smallest normal, every class), masked and unmasked, with a short ``vl``,
+then reductions back to back (independent, into one ``vd``, and reading each
+other's result) and beside ALU, multiply, NLU and load instructions in
+flight. A lone ``vfredsum.vs`` at each LMUL must write ``vd``
+``fsum_write_delay(LANES)`` cycles after its last group issued. Beside 48
+back-to-back ``vdot4.vv``, a ``vfredsum.vs`` at LMUL 1, 2 and 4 with its last
+group in either bank must issue every group with at most one lost port and
+never take the fallback write cycle. The cover point
+``vector_fsum_w1_fallback`` (``fm_dv_cover_vector.sv``, bound in this bench
+and in the top-level harness) counts the fallback wherever it happens.
+
+Core decode
+~~~~~~~~~~~
+
+``dv/tests/cases/core/fp_illegal.S``, one of the programs of ``make
+test-core``, runs every floating-point instruction in a legal form at SEW 32
+and LMUL 2 (every conversion code, the reductions with single-register
+``vd`` and ``vs1``, ``vd`` = ``v0`` for a masked reduction), where none may
+trap. It then counts the illegal-instruction traps of forms the
+specification does not give, conversion codes 8 and 31, the funct6 codes
+without an instruction, misaligned groups, a masked ``vd`` of ``v0``, every
+other SEW, and LMUL 8 groups that are and are not aligned.
+
 Features and their top-level tests
 ----------------------------------
 
@@ -2138,6 +2485,39 @@ in the Tests section or the paragraph after the table says otherwise.
    * - Softmax and GEMM targets
      - ``softmax_target``, ``gemm_target`` (large build)
      - 256 cycles per row, 75% of peak MACs
+     -
+   * - Floating-point arithmetic, fused multiply-add and conversions
+     - ``fp_convert``, ``fp_rules``, ``fp_chain``, ``random_N``
+     - Every conversion on special and random inputs against the harness's
+       own conversion, packing for a next layer with nonzero upper bits,
+       masked and tail elements, ``vstart``, the illegal forms and SEW, and
+       every producer and consumer pair, against the reference
+     -
+   * - ``vfdot4`` and ``vfdot2``
+     - ``fp_gemm8``, ``fp_gemm16``, ``fp_rate``
+     - FP8 and BF16 GEMMs equal to the harness's exact arithmetic, and the
+       rates of 4 FP8 and 2 BF16 MACs per cycle per lane
+     -
+   * - Floating-point reductions
+     - ``fp_reduce``, ``fp_softmax``, ``fp_layernorm``
+     - The three reductions at every LMUL, masked, beside the other pipes,
+       and in the softmax and LayerNorm rows
+     -
+   * - Floating-point NLU instructions and their special results
+     - ``fp_softmax``, ``fp_layernorm``, ``fp_gelu``, ``fp_nlu_corners``,
+       ``fp_nlu_convert``
+     - Softmax, LayerNorm and GELU within their bounds of float64, every
+       special result by the specification's table, and the NLU beside a
+       conversion stream
+     -
+   * - Interrupts and halts in floating-point code
+     - ``fp_interrupt``, ``fp_debug_halt``
+     - Doorbell interrupts and debugger halts inside a floating-point loop,
+       with ``vstart`` and ``vl`` at each halt
+     -
+   * - FP8 GEMM target
+     - ``fp_gemm8_target`` (large build)
+     - 75% of the FP8 peak over the compute loop
      -
    * - Address map and access faults
      - ``access_map``, ``power_remote``
@@ -2567,7 +2947,8 @@ to (comparisons, logic and arithmetic operators, bit constants and
 negations), outside the assertion blocks. It sorts them into control lines
 (conditions, states, handshakes, counters and credits, recognised by their
 names) and data lines, and picks the requested number of each with
-``shuf`` from a fixed random source. The operators are then tried in a
+``shuf`` from a fixed random source. With ``--since REV`` it draws only
+from lines added or changed since that revision. The operators are then tried in a
 shuffled order on the line, and the first one that changes it makes the
 fault. The script appends the new rows to ``dv/mutants/mutants.tsv``
 with the old text, the new text and the test that must catch it, so the
@@ -2596,6 +2977,9 @@ table is never edited by hand. The rules for the table are:
    * - ``icache``
      - ``rtl/icache``
      - ``make test-icache``
+   * - ``vfpu``
+     - ``fm_vfpu*.sv``, ``fm_vfadd.sv``, ``fm_fp_pkg.sv``
+     - ``make test-vfpu``
    * - ``vector``
      - ``rtl/vector/fm_v*``
      - ``make test-vector``
