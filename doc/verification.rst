@@ -1513,9 +1513,9 @@ the NLU of the NLU testbench. The unit bench of the lane floating-point unit
 has its own (``dv/tb/vfpu/fm_dv_cover_vfpu.sv`` and
 ``fm_dv_cover_vfadd.sv``, the ``vfpu_`` and ``vfadd_`` rows of the list), on
 operand classes, special results, rounding ties, cancellation to zero,
-flushes, overflows and saturation, and issue back to back or after a gap. The cluster's points take their reset from
-the event unit's cluster reset input, which is high while the cluster
-runs.
+flushes, overflows and saturation, and issue back to back or after a gap.
+The cluster's points take their reset from the event unit's cluster reset
+input, which is high while the cluster runs.
 
 .. list-table::
    :header-rows: 1
