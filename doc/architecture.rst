@@ -1060,10 +1060,10 @@ The sequencer turns the floating-point custom-0 codes into micro-ops of the
 existing pipes, all at 32-bit elements:
 
 * funct6 ``11xxxx`` goes to the NLU with op ``{funct6[5], funct6[2:0]}``,
-  which gives ``NLU_FEXP`` to ``NLU_FGELU``;
+  which gives ``NLU_FEXP`` to ``NLU_FGELU``.
 * ``vfredsum``, ``vfredmax`` and ``vfredmin`` become the ALU micro-ops
   ``ALU_FREDSUM``, ``ALU_FREDMAX`` and ``ALU_FREDMIN`` with a reduction
-  destination, like ``vredsum.vs``;
+  destination, like ``vredsum.vs``.
 * every other one goes to the multiply pipe with op ``{1, fpu_op}``, where
   the ``vs1`` field of ``vfcvt.v`` picks the conversion and names no
   register. ``vfmacc``, ``vfdot2`` and ``vfdot4`` also read ``vd``.
@@ -1285,7 +1285,7 @@ multiply-add path for ``vfadd``, ``vfsub``, ``vfmul``, ``vfmacc`` and both
 ``vfcvt.v``, ``vfmin`` and ``vfmax``. Stage 6 normalizes the selected sum
 and stage 7 rounds it to 24 bits and packs it, with the flush below 2^-126
 and the overflow to infinity. Special results (NaN, infinities, sums of
-zeros with their sign) are found in stage 1 and bypass the rounding.
+zeros with their sign) are decided before stage 5 and bypass the rounding.
 
 .. list-table:: Stages of ``fm_vfpu``
    :header-rows: 1
