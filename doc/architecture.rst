@@ -840,9 +840,9 @@ floating-point elements can follow each other on every cycle.
      - BF16 rounding or special result
 
 The front end decides every special result of the specification's table in
-stage 1 (NaN operands, infinities, zero sums and variances, GELU outside
-[-3, 3]) and carries it to stage 8 as a BF16 code, where it replaces the
-rounded value. For ``vfgelu.v`` above 3 that code is the operand itself,
+stage 1 (NaN operands, infinities, zero sums and variances, GELU below -3
+and from 3 up) and carries it to stage 8 as a BF16 code, where it replaces the
+rounded value. For ``vfgelu.v`` from 3 up that code is the operand itself,
 rounded to BF16 in stage 1. The reciprocal and inverse square root need no
 leading-one search, because the FP32 exponent already gives the scale, so
 stage 2 takes the table operand straight from the fraction bits.
