@@ -2,7 +2,7 @@
 # The cluster and host-register rows are killed only by top-level tests, so
 # make ci leaves them to make mutants-release, which runs them before a release
 MUTANT_UNITS ?= core router memtile tcdm nlu dma ebp icache power vector debug counters \
-	vlsu ni link l2 axi common
+	vlsu ni link l2 axi common vfpu
 MUTANT_RELEASE_UNITS := cluster apb
 ifneq ($(filter mutants ci ci-mutants,$(MAKECMDGOALS)),)
 MUTANT_ROWS := $(if $(MUTANT_UNITS),$(shell $(PYTHON) dv/scripts/mutants.py list --tests $(MUTANT_UNITS)))

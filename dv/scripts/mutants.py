@@ -69,6 +69,7 @@ FIRST_PASS = {
     "test-counters": ("CSR_SEEDS", None),
     "test-vector": ("VECTOR_SEEDS", "VECTOR_CONFIGS"),
     "test-nlu": ("NLU_RTL_SEEDS", None),
+    "test-vfpu": ("VFPU_SEEDS", None),
     "test-tcdm": ("TCDM_SEEDS", "TCDM_CONFIGS"),
     "test-dma": ("CLUSTER_SEEDS", None),
     "test-ebp": ("CLUSTER_SEEDS", None),
