@@ -2212,13 +2212,13 @@ The floating-point instructions use the stages of the Q7.8 instructions, with th
    * - 7
      - ``(n >> 5) * rec``, ``sc + 127``
      - ``m16 * rec`` or ``m16 * rs``, ``sc + 127``
-     - ``mag`` by the multiply-add
+     - ``mag`` by one multiply, with the intercept as one more row of its partial products
    * - 8
      - BF16 rounding, special results
      - BF16 rounding, special results
      - BF16 rounding, special results
 
-The rounding in stage 8 is a 32-bit leading-one search, a normalizing shift, an 8-bit increment and a select between e and e + 1, because the exponent sum ``sc + 127`` was formed in stage 7. A ``vfrsqrt.v`` element passes ``rs`` to stage 8 without a multiply.
+The rounding in stage 8 is a 32-bit leading-one search, a normalizing shift, an 8-bit increment, the add of the leading-one position p to ``sc + 127``, which stage 7 formed, and a select between that exponent and one more when the increment carries out. A ``vfrsqrt.v`` element passes ``rs`` to stage 8 without a multiply.
 
 Floating-point accuracy
 ^^^^^^^^^^^^^^^^^^^^^^^
