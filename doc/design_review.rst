@@ -1019,3 +1019,89 @@ its design work, and DR-18 to DR-23 came out of that review.
      - top ``fp_convert`` (nonzero upper bits) and top ``fp_rate`` on both
        builds
      - not yet run
+
+The specification of the floating-point instructions was then read against
+the plan by a reviewer who had no part in either, before the lane RTL was
+written. FR-1 to FR-5 came out of that reading. FR-6 was found while the
+sum reduction was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - FR-1
+     - ``vfexp.vx`` with max = ``0x3B00_1000`` (2^-9 + 2^-20) and x = 0.
+       The text said the difference is rounded once to Q7.8, which gives
+       d = -1 and ``0x3F7F_0000``, but its steps cut both operands to
+       units of 2^(W-150) first, which gives d = 0 and 1.0. Two models
+       written from the text differed on 390 of 100,000 random pairs.
+     - minor
+     - The steps stand. The text now says that both operands are cut
+       before their difference is rounded, gives this pair as an example,
+       and bounds the argument error by 2^-9 + 2^-16.
+     - ``make test-nlu`` (the pair above and ``0x4380_0040`` against
+       ``0x4348_0001``, checked against the text and then the RTL)
+     - not yet run
+   * - FR-2
+     - The suggested floating-point NLU stages put GELU's multiply and
+       its 29-bit add in stage 7, against the one-multiply rule of the
+       same section, and said stage 8 only selects between e and e + 1,
+       although the leading-one position p is found in stage 8.
+     - minor
+     - The intercept enters the stage 7 multiplier as one more row of its
+       partial products, as the Q7.8 GELU's product already does in the
+       RTL, and the text says so. Stage 8 adds p to ``sc + 127``.
+     - ``make synth SYN_TOP=fm_nlu`` and ``make test-nlu``
+     - not yet run
+   * - FR-3
+     - ``vfredsum.vs`` at ``vstart`` = 2 and ``vl`` = 8. The working notes
+       of the design summed elements 2 to 7 where the specification
+       raises an illegal-instruction exception, and the core decode and
+       the model followed the notes at first.
+     - minor
+     - The specification decides. The core decode, the model and the core
+       test now raise the exception, as for the integer reductions.
+     - ``make test-core`` (``fp_illegal``), top ``fp_rules`` (each
+       floating-point reduction at a nonzero ``vstart``, with ``vstart``
+       kept)
+     - not yet run
+   * - FR-4
+     - ``vgelu.v`` with a ``vs1`` field of 5, or ``vexp`` with ``funct3``
+       ``000``. The text named the illegal forms of the new instructions
+       but not those of the integer custom-0 instructions, so one model
+       could trap where another ignores the field.
+     - minor
+     - The text lists the forms of every integer custom-0 instruction and
+       makes any other form, a nonzero ``vs1`` field of a unary one and an
+       unlisted ``funct6`` illegal, which is what the core and the model
+       already did.
+     - ``make test-core`` (``trap_illegal``), ``make test-refmodel``
+     - not yet run
+   * - FR-5
+     - The floating-point accuracy table left out ``vfrsqrtmul.vx``, the
+       instruction that LayerNorm uses, whose truncation of x to 16 bits
+       differs from ``vfrsqrt.v``.
+     - minor
+     - A row for ``vfrsqrtmul.vx`` against the inverse square root bound.
+     - ``make test-nlu-accuracy``
+     - not yet run
+   * - FR-6
+     - A ``vfredsum.vs`` books its W1 write 34 cycles ahead in the large
+       build and 26 in the small one, further than any other pipe books
+       (at most 9), and two of them write at least 2 x ``LANES`` cycles
+       apart. The one-cycle fallback that the plan gave it can never be
+       taken, and its logic and cover point could never be reached.
+     - minor
+     - ``vfredsum.vs`` has no fallback. Its booking always holds, and an
+       assertion in the reduction tree checks that its write cycle is
+       free. ``vfredmax.vs``, ``vfredmin.vs`` and the integer reductions
+       keep theirs.
+     - ``make test-vector`` (the assertion, ``vfredsum.vs`` beside a
+       stream of dot products)
+     - not yet run
