@@ -1081,7 +1081,8 @@ sum reduction was built.
        makes any other form, a nonzero ``vs1`` field of a unary one and an
        unlisted ``funct6`` illegal, which is what the core and the model
        already did.
-     - ``make test-core`` (``trap_illegal``), ``make test-refmodel``
+     - ``make test-core`` and ``make test-refmodel`` (``fp_illegal``, which
+       also tries the integer forms)
      - not yet run
    * - FR-5
      - The floating-point accuracy table left out ``vfrsqrtmul.vx``, the

@@ -1,5 +1,5 @@
 # fm-test: qemu=none
-# Legal and illegal forms of the floating-point custom-0 instructions
+# Legal and illegal forms of the floating-point custom-0 instructions, and of the integer ones
 #include "fm_test.h"
 
   .equ FORM_VV, 0
@@ -122,6 +122,25 @@ main:
   c0 0x2e, 0, 4, 3, FORM_VV, 0
   fm_check s9, 45, 9
   csrw vstart, zero
+
+  # Integer forms at SEW 16: vgelu.v with a vs1 field, vexp.vv and an
+  # unlisted funct6 trap, vgelu.v does not
+  vsetvli t0, a0, e16, m1, ta, ma
+  c0 0x14, 1, 4, 5, FORM_UNARY, 2
+  c0 0x10, 1, 4, 6, FORM_VV, 2
+  c0 0x14, 1, 4, 0, FORM_UNARY, 2
+  c0 0x15, 1, 4, 0, FORM_UNARY, 2
+  fm_check s9, 48, 10
+
+  # And at SEW 32: vrequant.vv, vrsqrt.v with a vs1 field, a unary vdot4 and
+  # an unlisted funct6 trap, vdot4.vv does not
+  vsetvli t0, a0, e32, m1, ta, ma
+  c0 0x02, 1, 4, 6, FORM_VV, 2
+  c0 0x12, 1, 4, 3, FORM_UNARY, 2
+  c0 0x00, 1, 4, 6, FORM_UNARY, 2
+  c0 0x05, 1, 4, 6, FORM_VV, 2
+  c0 0x00, 1, 4, 6, FORM_VV, 2
+  fm_check s9, 52, 11
 
   mv ra, s11
   li a0, 0
