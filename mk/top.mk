@@ -152,8 +152,7 @@ top_power_sv += $(addprefix dv/harness/,fm_dv_core_monitor.sv fm_dv_vector_monit
 top_power_sv += dv/harness/fm_dv_reset_monitor.sv dv/harness/fm_dv_reset_bind.sv
 # Every build holds the block's concurrent assertions off until the resets are in
 top_power_sv += dv/harness/fm_dv_assert_control.sv
-top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.sv fm_dv_cover_vector.sv \
-	fm_dv_cover_bind.sv)
+top_cover_sv := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_cluster.sv fm_dv_cover_bind.sv)
 
 .PHONY: test-top test-top-large test-top-small test-top-release top-harness
 

@@ -5,7 +5,7 @@ VECTOR_CONFIGS := large small
 vector_param_large := -GLANES=4 -GBANKS=32
 vector_param_small := -GLANES=2 -GBANKS=16
 # Cover points of the test plan that the vector unit holds
-VECTOR_COVER := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_vector.sv fm_dv_cover_bind.sv)
+VECTOR_COVER := $(addprefix dv/harness/,fm_dv_cover_nlu.sv fm_dv_cover_bind.sv)
 VECTOR_SOURCES := $(wildcard rtl/vector/*.sv rtl/common/*.sv rtl/pkg/*.sv) dv/tb/vector/tb_vector.sv \
 	dv/tb/vector/vector_model.svh dv/tb/vector/vector_sequences.svh dv/tb/vector/vector_vlsu_cases.svh \
 	dv/tb/vector/vector_fp_reduce_cases.svh $(VECTOR_COVER)

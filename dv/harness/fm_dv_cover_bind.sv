@@ -24,9 +24,3 @@ bind fm_cluster fm_dv_cover_cluster #(
     .i_dma_done       (dma_done_event),
     .i_qreq_n         (i_qreq_n)
 );
-
-bind fm_vbank_arbiter fm_dv_cover_vector u_dv_cover_vector (
-    .i_clk          (i_clk),
-    .i_rst_n        (i_rst_n),
-    .i_fsum_fallback(tree_claim[TREE_FSUM][FSUM_WRITE_DELAY+1])
-);

@@ -183,8 +183,9 @@ endtask
 // keeps its own cycle and a dot product that meets it waits one cycle.
 task automatic run_fp_reduce_beside_dots();
   localparam int DOTS = 48;
-  int fallbacks;
-  fallbacks = 0;
+  localparam int EXPECTED = fm_vector_pkg::fsum_write_delay(LANES);
+  int late_writes;
+  late_writes = 0;
   for (int lmul_log = 0; lmul_log < 3; lmul_log++) begin
     for (int last_bank = 0; last_bank < 2; last_bank++) begin
       int groups;
@@ -197,13 +198,19 @@ task automatic run_fp_reduce_beside_dots();
       drain();
       fork
         begin
+          longint last_issue;
+          bit written;
+          last_issue = -1;
+          written = 1'b0;
           for (int waited = 0; waited < 300; waited++) begin
             @(negedge clk);
-            if (dut.u_bank_arbiter.tree_claim[fm_vector_pkg::TREE_FSUM][fm_vector_pkg::fsum_write_delay(
-                    LANES
-                ) + 1])
-              fallbacks++;
+            if (dut.alu_issue.valid) last_issue = cycle;
+            if (dut.alu_scalar_write.bits != '0) begin
+              written = 1'b1;
+              if (cycle - last_issue != EXPECTED) late_writes++;
+            end
           end
+          if (!written) late_writes++;
         end
         begin
           for (int step = 0; step < DOTS; step++) begin
@@ -222,7 +229,8 @@ task automatic run_fp_reduce_beside_dots();
             1 << lmul_log, last_bank, alu_issues.size(), groups, alu_port_waits));
     end
   end
-  check(fallbacks == 0, $sformatf("vfredsum.vs results written a cycle late: %0d", fallbacks));
+  check(late_writes == 0, $sformatf(
+        "vfredsum.vs results not written in their booked cycle: %0d", late_writes));
   drain();
 endtask
 
