@@ -31,8 +31,8 @@ module fm_vbank_arbiter
 
   localparam int TREE_WRITE_DELAY = tree_write_delay(LANES);
   localparam int FSUM_WRITE_DELAY = fsum_write_delay(LANES);
-  localparam int MAX_DELAY = (FSUM_WRITE_DELAY + 1 > NLU_WRITE_DELAY) ? FSUM_WRITE_DELAY + 1 :
-                                                                         NLU_WRITE_DELAY;
+  localparam int MAX_DELAY = (FSUM_WRITE_DELAY > NLU_WRITE_DELAY) ? FSUM_WRITE_DELAY :
+                                                                 NLU_WRITE_DELAY;
   localparam int PIPES = 4;
   localparam int OPERANDS = 3;
 
@@ -157,17 +157,13 @@ module fm_vbank_arbiter
           busy[0][TREE_WRITE_DELAY] && busy[0][TREE_WRITE_DELAY+1]) begin
         write_wait[PIPE_ALU] = 1'b1;
       end
-      if (i_query[PIPE_ALU].reduce_fsum && busy[0][FSUM_WRITE_DELAY] &&
-          busy[0][FSUM_WRITE_DELAY+1]) begin
-        write_wait[PIPE_ALU] = 1'b1;
-      end
       if (!write_wait[PIPE_ALU]) begin
         for (int bank = 0; bank < VRF_BANKS; bank++) begin
           claims[bank][ALU_WRITE_DELAY] |= i_query[PIPE_ALU].write_banks[bank];
         end
+        // vfredsum.vs books further ahead than any other pipe, so its cycle is still free
         if (i_query[PIPE_ALU].reduce_fsum) begin
-          if (busy[0][FSUM_WRITE_DELAY]) tree_claim[TREE_FSUM][FSUM_WRITE_DELAY+1] = 1'b1;
-          else tree_claim[TREE_FSUM][FSUM_WRITE_DELAY] = 1'b1;
+          tree_claim[TREE_FSUM][FSUM_WRITE_DELAY] = 1'b1;
         end else if (i_query[PIPE_ALU].reduce_last) begin
           if (busy[0][TREE_WRITE_DELAY]) tree_claim[TREE_INT][TREE_WRITE_DELAY+1] = 1'b1;
           else tree_claim[TREE_INT][TREE_WRITE_DELAY] = 1'b1;

@@ -21,7 +21,7 @@ module fm_vfreduce
     input logic [SB_ID_W-1:0]            i_id,
     input logic [        4:0]            i_vd,
 
-    // The result may be written in the current cycle
+    // The current cycle is booked for a result
     input logic i_slot,
 
     output logic               o_valid,
@@ -157,34 +157,10 @@ module fm_vfreduce
     end
   end
 
-  // A result whose write cycle was taken waits one cycle, as in the integer tree
-  logic late;
-  logic late_valid_r;
-  logic [31:0] late_result_r;
-  logic [SB_ID_W-1:0] late_id_r;
-  logic [4:0] late_vd_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      late_valid_r <= 1'b0;
-    end else begin
-      late_valid_r <= result_valid && late;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (result_valid && late) begin
-      late_result_r <= result;
-      late_id_r <= result_id_r;
-      late_vd_r <= result_vd_r;
-    end
-  end
-
-  assign late = !i_slot || late_valid_r;
-  assign o_valid = (result_valid && !late) || late_valid_r;
-  assign o_result = late_valid_r ? late_result_r : result;
-  assign o_id = late_valid_r ? late_id_r : result_id_r;
-  assign o_vd = late_valid_r ? late_vd_r : result_vd_r;
+  assign o_valid  = result_valid;
+  assign o_result = result;
+  assign o_id     = result_id_r;
+  assign o_vd     = result_vd_r;
 
 `ifndef SYNTHESIS
   // A launch never cuts short the walk of the sum before
@@ -203,17 +179,17 @@ module fm_vfreduce
   endproperty
   assert property (p_context_waiting);
 
-  // The bank arbiter booked the cycle after a taken one
-  property p_late_in_slot;
-    @(posedge i_clk) disable iff (!i_rst_n) late_valid_r |-> i_slot;
-  endproperty
-  assert property (p_late_in_slot);
-
   // The tree's latency from launch to the scalar adder's result
   property p_tree_latency;
     @(posedge i_clk) disable iff (!i_rst_n) i_valid |-> ##(TREE_LATENCY) result_valid;
   endproperty
   assert property (p_tree_latency);
+
+  // The sum books W1 further ahead than any other pipe, so its cycle is never taken first
+  property p_result_in_slot;
+    @(posedge i_clk) disable iff (!i_rst_n) result_valid |-> i_slot;
+  endproperty
+  assert property (p_result_in_slot);
 `endif
 
 endmodule
