@@ -1451,6 +1451,18 @@ level gives (2^24, -2^24, 2, 1), because 2^24 + 1 is a tie that rounds to
 3 + 0.5 = 3.5 (``0x4060_0000``). The exact sum is 4.5, and adding the
 elements one at a time from element 0 would give 1.5.
 
+The vector unit writes ``vd[0]`` of a ``vfredsum.vs`` 34 cycles after the
+issue of its last element group in the large build and 26 in the small
+one, and that cycle is reserved for it when the last group issues. An
+arithmetic group of another pipe whose write would fall in the reserved
+cycle issues one cycle later. Another reduction issued behind a
+``vfredsum.vs`` starts its first group no earlier than 5 cycles after the
+sum's last group, and a second ``vfredsum.vs`` no earlier than
+``2 x LANES`` cycles after it (8 and 4). Other ALU instructions do not wait
+for the sum. ``vfredmax.vs`` and ``vfredmin.vs`` keep the timing of the
+integer reductions (the result 8 cycles after the last group in the large
+build and 7 in the small one, or one cycle more when that cycle is taken).
+
 Non-linear unit
 ---------------
 

@@ -2,7 +2,8 @@
 
 Fumitory-MCC is a transformer-inference many-core for an always-on vision SoC.
 Clusters of RV32IMAC cores, each driving a vector unit with an INT8 dot-product
-pipe and a division-free non-linear unit, share a banked memory. The clusters
+pipe, BF16 and FP8 floating-point paths and a division-free non-linear unit,
+share a banked memory. The clusters
 and a memory tile with the L2 scratchpad and a 128-bit AXI4 port sit on a small
 mesh. The whole block runs on one clock, targeted at 400 MHz on ASAP7, and is
 written in SystemVerilog.
@@ -42,8 +43,18 @@ written in SystemVerilog.
   requantize, chaining between pipes at element-group granularity, and up to
   five memory instructions in flight in the load-store unit, whose lane
   requests leave from registers.
+- Floating point in the vector unit, as custom-0 instructions at SEW 32:
+  FP32 add, subtract, multiply, minimum, maximum and fused multiply-add,
+  BF16 dot products of two fused steps, FP8 (E4M3 and E5M2) dot products
+  summed exactly with one rounding, conversions between FP32 and BF16,
+  E4M3, E5M2 and int32, and FP32 sum, maximum and minimum reductions. One
+  rounding mode (to nearest, ties to even), FP32 and BF16 subnormals
+  flushed, FP8 subnormals exact, saturating FP8 conversions. Each lane's
+  multiply pipe holds the floating-point unit beside the integer
+  multiplier, with the same seven stages.
 - Non-linear unit: exponential (range reduction and [2,2] Pade), multi-scale
-  reciprocal, inverse square root and a seven-segment GELU, with no divider.
+  reciprocal, inverse square root and a seven-segment GELU, with no divider,
+  on Q7.8 fixed-point elements or on FP32 elements with a BF16 result.
 - Shared memory with a round-robin crossbar, two-cycle latency, AMOs and LR/SC.
 - DMA with 2D and 3D strides, eight queued descriptors and 16 bursts in flight.
 - Hardware barriers, events, wait loads, doorbells and host interrupts.
@@ -63,23 +74,29 @@ The interface specification is `doc/interface.rst`, the design is explained in
 design review in `doc/design_review.rst`. Software uses the register header
 `sw/include/fm_regs.h`.
 
-## Release 1.0
+## Release status
 
-This tree is release 1.0. It has every feature of the interface
-specification, and the top-level tests below drive each one through the
-ports, comparing every commit and store with the reference model or
-checking the specification's own figures. No wrong result, lost or
-duplicated transfer, or hang that the ports can reach is known. The
-measured results below give each target with its figure and make target.
-Every target is met except the aim for the run time of `make ci`.
+The last release is 1.0. This tree adds the BF16 and FP8 paths, the first
+item of the requirements' later work, to it: the floating-point
+instructions of the interface specification in the lanes, the reduction
+tree and the non-linear unit, with the reference model, unit and top-level
+tests, mutant rows and cover points. It is not yet a release, because the
+synthesis of the vector unit, the cluster and the whole design and the
+layout of a lane have not run on its RTL (see the list of misses below).
+Every feature of the interface specification is in the RTL, and the
+top-level tests below drive each one through the ports, comparing every
+commit and store with the reference model or checking the specification's
+own figures. No wrong result, lost or duplicated transfer, or hang that the
+ports can reach is known. The measured results below give each target with
+its figure and make target.
 
-On the release tree we ran `make ci`, `make test-top-release` (both
-builds, seed 1), `make mutants-release`, `make model`, `make gls-reduced`,
-`make gls-top`, the synthesis of the cluster, of the whole design and of the two units
-whose RTL changed since their last run (`fm_dma` and `fm_memtile`), and
-the layouts of the instruction cache and the DMA with `make gls-units` on
-both. The other synthesis and layout rows come from earlier trees on which
-the RTL of that unit was the same as in the release.
+On this tree we ran `make ci` (through `.ci/run`), the top-level tests of
+both builds on seed 1, the synthesis of `fm_vfpu`, `fm_vfadd` and `fm_nlu`,
+and the mutants of the new rows. The floating-point rows of the results
+table, the softmax and GEMM targets, the gating at a barrier and the
+barrier release were measured on this tree. The other synthesis and layout
+rows come from the release 1.0 tree or earlier, and a row says so where
+the RTL of its unit has changed since.
 
 | Feature | Top-level tests |
 |---|---|
@@ -127,6 +144,11 @@ the RTL of that unit was the same as in the release.
 | APB host registers and the DMI window | `apb_registers`, `reset_skew`, `qchannel_clusters` |
 | Mesh | `mesh_traffic`, `mesh_vector`, `mesh_drain`, `mesh_drain_loads`, `mesh_read_stall` |
 | L2 and instruction refill over the mesh | `mesh_fetch`, `mesh_dma`, `icache_code`, `reset_refill` |
+| FP32 arithmetic, BF16 and FP8 dot products, conversions | `fp_gemm8`, `fp_gemm16`, `fp_convert`, `fp_chain`, `random_N` |
+| Floating-point reductions | `fp_reduce`, `fp_softmax`, `fp_layernorm` |
+| NLU floating-point instructions and their special results | `fp_softmax`, `fp_layernorm`, `fp_gelu`, `fp_nlu_corners`, `fp_nlu_convert` |
+| Floating-point masks, tails, `vstart`, illegal forms and SEW, interrupts and debug halts | `fp_rules`, `fp_interrupt`, `fp_debug_halt`, `random_errors_N` |
+| Floating-point rates and the FP8 GEMM target | `fp_rate`, `fp_gemm8_target` (large build) |
 
 Misses and checks that did not run:
 
