@@ -1104,11 +1104,11 @@ it, and runs one group behind the load.
        the first cycle (see the port rules). Also ``vfredmax.vs`` and
        ``vfredmin.vs``.
    * - FP32 sum tree
-     - 34 or 35 (large), 26 or 27 (small)
+     - 34 (large), 26 (small)
      - ``vfredsum.vs``: launched ``FSUM_LAUNCH_DELAY`` (6) cycles after the
        last group, once the lane adders have returned it, then
-       ``fsum_tree_latency`` (28 or 20) cycles in the tree. The same
-       fallback of one cycle.
+       ``fsum_tree_latency`` (28 or 20) cycles in the tree. Its write
+       cycle is always free (see the port rules), so it has no fallback.
 
 Lanes
 ~~~~~
@@ -1223,9 +1223,11 @@ always free. The arbiter tells the tree which cycles are reduction slots
 The FP32 sum tree has slots of its own (``o_tree_slot[TREE_FSUM]`` beside
 ``TREE_INT``), and the arbiter asserts that a cycle belongs to one tree at
 most (``p_one_tree_slot``). No other pipe books W1 as far ahead as a
-``vfredsum.vs`` result, so the sum finds its own cycle free at booking
-time. A later integer reduction or pipe group that meets the booked cycle
-takes the fallback or waits, as it would for any other booking.
+``vfredsum.vs`` result, so the sum always finds its own cycle free at
+booking time, and it has no late register. The tree asserts that its
+result is written in the booked cycle (``p_result_in_slot``). A later
+integer reduction or pipe group that meets the booked cycle takes the
+fallback or waits, as it would for any other booking.
 
 One case still waits longer. A 16-bit NLU group books W1 of its bank for
 two cycles in a row, so an NLU stream holds each bank for two cycles in

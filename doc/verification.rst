@@ -2319,9 +2319,10 @@ flight. A lone ``vfredsum.vs`` at each LMUL must write ``vd``
 ``fsum_write_delay(LANES)`` cycles after its last group issued. Beside 48
 back-to-back ``vdot4.vv``, a ``vfredsum.vs`` at LMUL 1, 2 and 4 with its last
 group in either bank must issue every group with at most one lost port and
-never take the fallback write cycle. The cover point
-``vector_fsum_w1_fallback`` (``fm_dv_cover_vector.sv``, bound in this bench
-and in the top-level harness) counts the fallback wherever it happens.
+write exactly ``fsum_write_delay(LANES)`` cycles after its last group. The
+sum has no fallback cycle, because no other booking reaches that far ahead
+(design review FR-6), and the tree's assertion ``p_result_in_slot`` checks
+that its booked cycle is free in every test.
 
 Core decode
 ~~~~~~~~~~~
