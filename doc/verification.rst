@@ -865,7 +865,7 @@ prints one result line, for example
        to a word as E4M3 and E5M2 and two to a word as BF16, as for a next
        layer, and unpacks them with shifts alone, the other codes still
        above. Every word must equal the harness's own conversion.
-     -
+     - DR-23
    * - ``fp_chain``
      - both
      - Every core of cluster 0 and of the last cluster runs every ordered
@@ -883,7 +883,7 @@ prints one result line, for example
        funct6 codes, misaligned groups, a masked ``vd`` of ``v0`` and the
        reductions from a nonzero ``vstart`` must trap, the last ones with
        ``vstart`` left set.
-     -
+     - FR-3
    * - ``fp_interrupt``
      - both
      - Every core of cluster 0 runs a long stream of floating-point
@@ -909,7 +909,7 @@ prints one result line, for example
        reductions on either side, and back-to-back sums and a maximum that
        read each other's results. A reduction started at a nonzero
        ``vstart`` may run or trap, and the handler goes on after it.
-     -
+     - DR-18
    * - ``fp_nlu_convert``
      - both
      - Every core of cluster 0 and of the last cluster issues every
@@ -917,7 +917,7 @@ prints one result line, for example
        masked among them, stores the results and feeds them back as the
        next sources, so that the multiply pipe and the NLU round in the
        same cycles.
-     -
+     - DR-20
    * - ``fp_nlu_corners``
      - both
      - Hart 0 runs every floating-point NLU instruction on 32 inputs, the
@@ -925,14 +925,14 @@ prints one result line, for example
        low half zero and equal the first matching row of the
        specification's table of special results, or its worked example, and
        every worked example must be among the inputs.
-     -
+     - DR-21
    * - ``fp_rate``
      - both
      - Hart 0 times runs of 4 and 16 passes of eight back-to-back
        ``vfdot4.e4m3``, ``vfdot4.e5m2`` and ``vfdot2`` at LMUL 8, in
        ``.vx`` and ``.vv`` form, on warm code. The rate from the difference
        must reach 4 FP8 or 2 BF16 MACs per cycle per lane.
-     -
+     - DR-23
 
 The mesh programs synchronize their clusters through the host, because
 the barriers of the event unit are per cluster and a spin on a remote word
