@@ -6,7 +6,7 @@ PNR_TOP ?=
 # Units laid out whole, and parts of the units too large for one layout on a
 # 24 GiB machine (the vector unit and the shared memory, by submodule)
 PNR_UNITS := fm_router fm_dma fm_core fm_memtile fm_icache fm_ebp fm_ni fm_apb_regs
-PNR_PARTS := fm_vlane fm_nlu fm_vseq fm_vlsu fm_tcdm_bank
+PNR_PARTS := fm_vlane fm_nlu fm_vseq fm_vlsu fm_tcdm_bank fm_vfpu
 SYN_F ?=
 SYN_UTILIZATION ?=
 SYN_DENSITY ?=
