@@ -168,6 +168,130 @@ function automatic void run_fp_directed();
   push_check("FP dot products accumulating back to back");
 endfunction
 
+// vfdot2 operands whose first step cancels exactly to +0, as {a, b, c}. The
+// second step then adds that zero to 1.0, to a product near or below the
+// smallest normal, to zeros, infinities and NaNs.
+localparam bit [31:0] DOT2_BASE = LOCAL_BASE + 32'h3C00;
+localparam int DOT2_CASES = 18;
+localparam bit [31:0] DOT2_CANCEL[DOT2_CASES][3] = '{
+    '{32'h3F80_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h2180_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'hBF80_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h0000_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h8000_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h0001_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h7F80_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h7FC1_3F80, 32'h3F80_3F80, 32'hBF80_0000},
+    '{32'h8000_BF80, 32'h3F80_3F80, 32'h3F80_0000},
+    '{32'h2180_3F80, 32'h2180_3F80, 32'hBF80_0000},
+    '{32'h2000_3F80, 32'h2000_3F80, 32'hBF80_0000},
+    '{32'h2000_3F80, 32'h1F80_3F80, 32'hBF80_0000},
+    '{32'hA000_3F80, 32'h1F80_3F80, 32'hBF80_0000},
+    '{32'h2080_3F80, 32'h1F80_3F80, 32'hBF80_0000},
+    '{32'h1C80_3F80, 32'hA180_3F80, 32'hBF80_0000},
+    '{32'h2180_4040, 32'hA180_3FC0, 32'hC090_0000},
+    '{32'h3F80_7F00, 32'h4000_3F80, 32'hFF00_0000},
+    '{32'hBF80_C040, 32'hA180_3FC0, 32'h4090_0000}
+};
+
+// Load a word list into a register group, repeated to fill the group
+function automatic void dot2_load(int vreg, int offset, bit [31:0] words[$]);
+  tb_entry table_entry;
+  vinsn_t v;
+  table_entry = new_table(DOT2_BASE + 32'(offset), 4);
+  for (int slot = 0; slot < vlmax(2, 2); slot++) begin
+    table_entry.values.push_back(words[slot%words.size()]);
+  end
+  v = make(memory_insn(0, 0, 1, 0, 4, vreg), 2, 2, vlmax(2, 2), 0, DOT2_BASE + 32'(offset), 0);
+  v.serial = needs_serial(v);
+  push_insn(v);
+endfunction
+
+// A BF16 value whose products with others of its kind are exact FP32 values
+function automatic bit [15:0] dot2_moderate();
+  return {1'($urandom()), 8'($urandom_range(100, 154)), 7'($urandom())};
+endfunction
+
+// The high half of a random case: products around the smallest normal,
+// zeros, subnormals, infinities and NaNs, or moderate values
+function automatic bit [15:0] dot2_high();
+  bit sign;
+  sign = 1'($urandom());
+  unique case ($urandom_range(5))
+    0: return {sign, 8'($urandom_range(56, 72)), 7'($urandom())};
+    1: return {sign, 15'd0};
+    2: return {sign, 8'd0, 7'($urandom_range(1, 127))};
+    3: return {sign, 8'hFF, ($urandom_range(1) == 0) ? 7'd0 : 7'($urandom_range(1, 127))};
+    default: return dot2_moderate();
+  endcase
+endfunction
+
+// The addend that cancels lo(a) x lo(b) exactly
+function automatic bit [31:0] dot2_cancelling(bit [31:0] a, bit [31:0] b);
+  return fm_fp_element(C0_VFMUL, 0, {a[15:0], 16'h0}, {b[15:0], 16'h0}, 0) ^ 32'h8000_0000;
+endfunction
+
+// vfdot2.vv and vfdot2.vx at LMUL 4 whose first step cancels exactly
+function automatic void run_fp_dot2_cancel();
+  bit [31:0] scalars[3];
+  bit [31:0] a[$];
+  bit [31:0] b[$];
+  bit [31:0] c[$];
+
+  // Directed .vv
+  for (int row = 0; row < DOT2_CASES; row++) begin
+    a.push_back(DOT2_CANCEL[row][0]);
+    b.push_back(DOT2_CANCEL[row][1]);
+    c.push_back(DOT2_CANCEL[row][2]);
+  end
+  dot2_load(8, 0, a);
+  dot2_load(12, 'h100, b);
+  dot2_load(16, 'h200, c);
+  push_insn(make(custom0(C0_VFDOT2, 1'b1, 8, 12, 3'b000, 16), 2, 2, vlmax(2, 2), 0, 0, 0));
+  push_check("vfdot2.vv whose first step cancels exactly");
+
+  // Directed .vx, the rows of each scalar
+  scalars = '{32'h3F80_3F80, 32'h1F80_3F80, 32'hA180_3FC0};
+  foreach (scalars[pick]) begin
+    a.delete();
+    c.delete();
+    for (int row = 0; row < DOT2_CASES; row++) begin
+      if (DOT2_CANCEL[row][1] != scalars[pick]) continue;
+      a.push_back(DOT2_CANCEL[row][0]);
+      c.push_back(DOT2_CANCEL[row][2]);
+    end
+    dot2_load(8, 0, a);
+    dot2_load(16, 'h200, c);
+    push_insn(make(custom0(C0_VFDOT2, 1'b1, 8, 11, 3'b100, 16), 2, 2, vlmax(2, 2), 0,
+                   scalars[pick], 0));
+    push_check($sformatf("vfdot2.vx with x[rs1] = %08x whose first step cancels exactly",
+                         scalars[pick]));
+  end
+
+  // Random .vv and .vx
+  for (int round = 0; round < 4; round++) begin
+    bit [31:0] scalar;
+    bit vx;
+    vx = round[0];
+    scalar = {dot2_high(), dot2_moderate()};
+    a.delete();
+    b.delete();
+    c.delete();
+    for (int slot = 0; slot < vlmax(2, 2); slot++) begin
+      a.push_back({dot2_high(), dot2_moderate()});
+      b.push_back(vx ? scalar : {dot2_high(), dot2_moderate()});
+      c.push_back(dot2_cancelling(a[slot], b[slot]));
+    end
+    dot2_load(8, 0, a);
+    dot2_load(12, 'h100, b);
+    dot2_load(16, 'h200, c);
+    push_insn(make(custom0(C0_VFDOT2, 1'b1, 8, vx ? 11 : 12, vx ? 3'b100 : 3'b000, 16), 2, 2,
+                   vlmax(2, 2), 0, scalar, 0));
+    push_check($sformatf("random vfdot2.%s whose first step cancels exactly, round %0d",
+                         vx ? "vx" : "vv", round));
+  end
+endfunction
+
 // Chains through loads, the ALU, both multiply units and the NLU
 function automatic void run_fp_chain();
   bit [31:0] base;
@@ -277,6 +401,7 @@ task automatic run_fp();
   drain();
   run_fp_sweep();
   run_fp_directed();
+  run_fp_dot2_cancel();
   drain();
   run_fp_chain();
   drain();

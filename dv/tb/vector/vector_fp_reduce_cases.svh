@@ -178,6 +178,84 @@ task automatic run_fp_reduce_latency();
   drain();
 endtask
 
+// Issue two ALU instructions on an idle unit and return the cycles from the
+// last group of the first to the first group of the second, or -1 when not
+// every group issued
+task automatic alu_follow_gap(vinsn_t first, int first_groups, vinsn_t second, int second_groups,
+                              string name, output longint gap);
+  drain();
+  push_insn(first);
+  push_insn(second);
+  watch_issues(first_groups + second_groups, 0);
+  push_check(name);
+  gap = -1;
+  if (alu_issues.size() == first_groups + second_groups) begin
+    gap = alu_issues[first_groups] - alu_issues[first_groups-1];
+  end
+  check(gap > 0, $sformatf("%s: %0d of %0d ALU groups issued", name, alu_issues.size(),
+                           first_groups + second_groups));
+  $display("ALU spacing: %s, first group %0d cycles after the last one before it", name, gap);
+endtask
+
+// What follows a vfredsum.vs in the ALU. An ordinary ALU instruction does not
+// wait for the sum, so it follows it as closely as it follows a vadd.vv of as
+// many groups. A reduction waits at least 5 cycles, and a second vfredsum.vs
+// also at least 2 x LANES.
+task automatic run_fp_reduce_spacing();
+  for (int lmul_log = 0; lmul_log < 4; lmul_log++) begin
+    int groups;
+    vinsn_t sum;
+    vinsn_t leader;
+    vinsn_t follower;
+    longint gap;
+    longint reference;
+    groups = 2 << lmul_log;
+    sum = fp_reduction(C0_VFREDSUM, 1'b0, 20, 8, 16, lmul_log, vlmax(2, lmul_log), 0);
+    leader = make(opv(6'b000000, 1'b1, 8, 0, OPIVV, 16), 2, lmul_log, vlmax(2, lmul_log), 0, 0, 0);
+    for (int follower_lmul = 0; follower_lmul < 4; follower_lmul += 3) begin
+      int follower_groups;
+      follower_groups = 2 << follower_lmul;
+      follower = make(opv(6'b000000, 1'b1, 8, 0, OPIVV, 24), 2, follower_lmul,
+                      vlmax(2, follower_lmul), 0, 0, 0);
+      drain();
+      fp_fill(8, 3, MIX_NORMAL, 0);
+      push_check("operands of the ALU spacing");
+      alu_follow_gap(leader, groups, follower, follower_groups, $sformatf(
+                     "vadd.vv at LMUL %0d behind vadd.vv at LMUL %0d", 1 << follower_lmul,
+                     1 << lmul_log), reference);
+      fp_fill(16, 0, MIX_NORMAL, 256);
+      push_check("operands of the ALU spacing");
+      alu_follow_gap(sum, groups, follower, follower_groups, $sformatf(
+                     "vadd.vv at LMUL %0d behind vfredsum.vs at LMUL %0d", 1 << follower_lmul,
+                     1 << lmul_log), gap);
+      check(gap > 0 && gap <= reference, $sformatf(
+            "vadd.vv at LMUL %0d starts %0d cycles after the last group of vfredsum.vs at LMUL %0d, %0d after a vadd.vv",
+            1 << follower_lmul, gap, 1 << lmul_log, reference));
+    end
+
+    follower = make(opv(6'b000000, 1'b1, 8, 16, OPMVV, 21), 2, lmul_log, vlmax(2, lmul_log), 0, 0,
+                    0);
+    alu_follow_gap(sum, groups, follower, groups, $sformatf(
+                   "vredsum.vs behind vfredsum.vs at LMUL %0d", 1 << lmul_log), gap);
+    check(gap >= 5, $sformatf(
+          "vredsum.vs starts %0d cycles after the last group of vfredsum.vs at LMUL %0d", gap,
+          1 << lmul_log));
+    follower = fp_reduction(C0_VFREDMAX, 1'b0, 22, 8, 16, lmul_log, vlmax(2, lmul_log), 0);
+    alu_follow_gap(sum, groups, follower, groups, $sformatf(
+                   "vfredmax.vs behind vfredsum.vs at LMUL %0d", 1 << lmul_log), gap);
+    check(gap >= 5, $sformatf(
+          "vfredmax.vs starts %0d cycles after the last group of vfredsum.vs at LMUL %0d", gap,
+          1 << lmul_log));
+    follower = fp_reduction(C0_VFREDSUM, 1'b0, 23, 8, 16, lmul_log, vlmax(2, lmul_log), 0);
+    alu_follow_gap(sum, groups, follower, groups, $sformatf(
+                   "vfredsum.vs behind vfredsum.vs at LMUL %0d", 1 << lmul_log), gap);
+    check(gap >= 5 && gap >= 2 * LANES, $sformatf(
+          "vfredsum.vs starts %0d cycles after the last group of vfredsum.vs at LMUL %0d (%0d)",
+          gap, 1 << lmul_log, 2 * LANES));
+  end
+  drain();
+endtask
+
 // vfredsum.vs beside back-to-back dot products that outlast its write delay.
 // The sum books its write further ahead than any other pipe books W1, so it
 // keeps its own cycle and a dot product that meets it waits one cycle.
@@ -266,5 +344,6 @@ task automatic run_fp_reduce();
   run_fp_reduce_beside_pipes();
   drain();
   run_fp_reduce_latency();
+  run_fp_reduce_spacing();
   run_fp_reduce_beside_dots();
 endtask
