@@ -922,6 +922,11 @@ task automatic run_all();
     run_abort_then_plain();
     return;
   end
+  // Before fp, which matches it as a prefix
+  if ($test$plusargs("fp_reduce")) begin
+    run_fp_reduce();
+    return;
+  end
   if ($test$plusargs("fp")) begin
     run_fp();
     return;
@@ -942,10 +947,6 @@ task automatic run_all();
   end
   if ($test$plusargs("serial_store_fault")) begin
     run_serial_store_fault();
-    return;
-  end
-  if ($test$plusargs("fp_reduce")) begin
-    run_fp_reduce();
     return;
   end
   run_sweep();
