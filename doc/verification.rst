@@ -2186,14 +2186,14 @@ the expected results itself:
    * - Check
      - Cases
    * - ``vfadd.vv``, ``vfsub.vv``, ``vfmul.vv``
-     - 120,000 each: every operand class, alignment and sticky bits,
+     - 200,000, 200,000 and 210,000: every operand class, alignment and sticky bits,
        cancellation, ties, results near 2^-126 and 2^128
    * - ``vfmin.vv``, ``vfmax.vv``
      - 60,000 each, a quarter of them against the negated operand
    * - ``fm_fp_add``, ``fm_fp_max``, ``fm_fp_min``
-     - 20,000 each (the helpers of the reductions)
+     - 33,332 each (the helpers of the reductions)
    * - ``vfmacc.vv``
-     - 120,000, with addends that cancel the product
+     - 210,000, with addends that cancel the product
    * - ``vfdot2.vv``
      - 60,000, a third with a high product that cancels the low one
    * - ``vfdot4``, each format

@@ -152,8 +152,21 @@ the RTL of its unit has changed since.
 
 Misses and checks that did not run:
 
-- `make ci` misses its aim of 30 minutes on two cores: 35 min 19 s on the
-  release tree, within the limit of 60.
+- `make ci` misses its aim of 30 minutes on two cores: CI_TIME on this
+  tree, within the limit of 60 (35 min 19 s on the release tree).
+- The synthesis of `fm_cluster` and `fm_top` has not run with the
+  floating-point units. The vector unit with them passes before placement
+  (`fm_vector`, +243.4 ps), and so do the new units on their own.
+- The layout of a whole lane (`fm_vlane`) has not run with the
+  floating-point unit and adder, which add about 27,000 cells to a lane
+  before placement. The release layout of the lane (62,425 cells) already
+  took 19.7 GB in detailed routing, so one layout of the larger lane may
+  not fit the machine's 24 GiB. The floating-point unit is laid out as a
+  part of its own instead (`fm_vfpu`, in the results). The layouts of
+  `fm_core` and `fm_vseq`, whose decode changed, have not been rerun.
+- `make gls-top` and `make gls-reduced` ran on the release tree, not on
+  this one, and the routed-netlist reset check on this tree ran for the
+  layouts of this tree only (`fm_nlu` and `fm_vfpu`).
 - The all-X reset check in Icarus has not run on the whole small build,
   which does not fit the machine (Icarus took 13 GB before it had read the
   netlist). It passes on the reduced whole block of `make gls-reduced`.
@@ -163,9 +176,9 @@ Misses and checks that did not run:
 
 Outside the release:
 
-- The later work of the requirements: BF16 and FP8 paths, per-cluster
-  frequency scaling, multicast DMA, SECDED on shared memory and L2, and a
-  retention state.
+- The later work of the requirements other than the BF16 and FP8 paths:
+  per-cluster frequency scaling, multicast DMA, SECDED on shared memory and
+  L2, and a retention state.
 - A layout of the whole cluster, the debug module or the top. The units
   and parts listed under the layout results are laid out, and the whole
   design is timed before placement only.
@@ -194,7 +207,7 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 51 large-build runs of
+To keep `make ci` within an hour on two cores, 59 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
@@ -202,12 +215,16 @@ Q-channel control of one cluster, run control, abstract commands and
 counters of one hart, the block reset, the serial store path,
 `qchannel_barrier_dma`, the drain limit, the host interrupt's set and clear,
 the test enable of the clock gates and the register, address-map,
-protection, cache, barrier and NLU rule tests), the vector lane timing and
-AXI limit tests (`vlsu_timing` and `axi_outstanding`), which `make ci` still runs on the small build,
-and the random programs, which exercise one hart at a time and run on the
-small build in `make ci`. On the release tree `make test-top-release`
-passed all 179 tests on seed 1 (92 on the large build and 87 on the small),
-built with coverage as `make ci` builds them. The four mutants that only
+protection, cache, barrier and NLU rule tests), the floating-point tests
+of one hart (`fp_gelu`, `fp_convert`, `fp_rules`, `fp_nlu_corners`,
+`fp_interrupt` and `fp_debug_halt`), `fp_gemm8`, whose large-build run
+`fp_gemm8_target` repeats with its target, and `fp_nlu_convert`, the
+vector lane timing and AXI limit tests (`vlsu_timing` and
+`axi_outstanding`), which `make ci` still runs on the small build, and the
+random programs, which exercise one hart at a time and run on the small
+build in `make ci`. On this tree `make test-top-release` RELEASE_RESULT,
+built with coverage as `make ci` builds them (on the release tree it
+passed all 179 tests of that tree). The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
 left to `make mutants-release`, which killed all four on the release tree.
 
@@ -247,13 +264,19 @@ those of the specification.
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 27 cycles (53 and 91 one instruction at a time, 37 and 41 with two in flight) | `make test-vector` |
 | 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
+| Back-to-back `vfdot4` (E4M3 and E5M2, `.vv` and `.vx`, LMUL 8) | 4 FP8 MAC per cycle per lane | 4.00 (readings 4.000 to 4.005) on both builds | `make test-top` (`fp_rate`) |
+| Back-to-back `vfdot2` (`.vv` and `.vx`, LMUL 8) | 2 BF16 MAC per cycle per lane | 2.00 on both builds | `make test-top` (`fp_rate`) |
+| 64x64x64 FP8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of FP8 peak | E4M3 13.68 MAC per cycle per core, 85.5%, E5M2 13.65, 85.3%, on seed 1 (whole kernel with its DMA: 45.9% and 58.7%; small build: 86.3% for both) | `make test-top` (`fp_gemm8_target`, `fp_gemm8`) |
+| 64x64x64 BF16 GEMM, same | none | 7.53 MAC per cycle per core, 94.1% of the BF16 peak of 8 (small build: 94.7%) | `make test-top` (`fp_gemm16`) |
+| Softmax of a 256-element FP32 row and of a BF16 row, first load to last store, every core of cluster 0 at once on warm code | reported in cycles | FP32 528 to 529 cycles, BF16 769 (small build: 904 and 1,293) | `make test-top` (`fp_softmax`) |
+| LayerNorm of a 256-element FP32 row, same | reported in cycles | 668 to 670 cycles (small build: 1,091 to 1,093) | `make test-top` (`fp_layernorm`) |
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.2% of 222,451 flop bits (small build: 92.9% of 85,203) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
-| GELU error over [-8, 8] | 0.03 absolute | 0.0240 | `make test-nlu-accuracy` |
-| Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element) | `make test-nlu-accuracy` |
-| Inverse square root error | 2^-7 relative | 6.4e-5 | `make test-nlu-accuracy` |
+| GELU error over [-8, 8] | 0.03 absolute | 0.0240 (BF16 results of `vfgelu.v`: 0.0284) | `make test-nlu-accuracy` |
+| Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element; BF16 results of `vfexp.vx` and `vfrecmul.vx`: 2.2e-3) | `make test-nlu-accuracy` |
+| Inverse square root error | 2^-7 relative | 6.4e-5 (BF16 results of `vfrsqrt.v`: 3.9e-3, of `vfrsqrtmul.vx`: 3.9e-3) | `make test-nlu-accuracy` |
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
@@ -261,23 +284,26 @@ those of the specification.
 | `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner | `make synth SYN_TOP=fm_core` |
-| `fm_vector` before placement, hierarchy kept | no negative slack | 405,226 cells, worst +251.4 ps slow corner, +1327.7 ps fast corner (by submodule in `doc/architecture.rst`) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
+| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner; release 1.0 RTL, before the decode of the floating-point instructions | `make synth SYN_TOP=fm_core` |
+| `fm_vector` before placement, hierarchy kept | no negative slack | 560,552 cells, worst +243.4 ps slow corner (the scoreboard), +1343.9 ps fast corner; the lanes +417.5 ps (release 1.0 RTL: 405,226 cells, +251.4 ps) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
+| `fm_vfpu` before placement (one lane's floating-point unit) | no negative slack | 24,920 cells, worst +576.2 ps slow corner, +1324.6 ps fast corner | `make synth SYN_TOP=fm_vfpu` |
+| `fm_vfadd` before placement (the pipelined FP32 adder) | no negative slack | 2,508 cells, worst +1276.0 ps slow corner, +1655.7 ps fast corner | `make synth SYN_TOP=fm_vfadd` |
+| `fm_nlu` before placement | no negative slack | 15,320 cells, worst +351.4 ps slow corner, +1214.5 ps fast corner | `make synth SYN_TOP=fm_nlu` |
 | `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
-| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,103,480 cells and 134 macros, worst +127.4 ps slow corner (a core's fetch address), +1134.7 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`) | `make synth SYN_TOP=fm_cluster` |
-| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +590.8 ps slow corner (from the debug module's register number into a cluster model), in the memory tile +642.7 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`) | `make synth SYN_TOP=fm_top` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,103,480 cells and 134 macros, worst +127.4 ps slow corner (a core's fetch address), +1134.7 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units | `make synth SYN_TOP=fm_cluster` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +590.8 ps slow corner (from the debug module's register number into a cluster model), in the memory tile +642.7 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units | `make synth SYN_TOP=fm_top` |
 | `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
 | `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand) | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
-| `fm_nlu` layout (part: the lane's NLU) | same | 10,865 cells, 1,382 um2, setup +944.7 / +1449.3 ps, hold +84.7 / +48.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_nlu` |
-| `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vseq` |
+| `fm_nlu` layout (part: the lane's NLU) | same | 14,546 cells, 1,834 um2, setup +91.8 / +1126.7 ps, hold +92.0 / +44.2 ps, no DRC violation, no hold buffer, with the floating-point path (release 1.0 RTL: 10,865 cells, setup +944.7 ps) | `make pnr PNR_TOP=fm_nlu` |
+| `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer (release 1.0 RTL, before the floating-point micro-ops) | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
 | `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release) | `make pnr PNR_TOP=fm_dma` |
-| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39) | `make pnr PNR_TOP=fm_core` |
+| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39; release 1.0 RTL, before the decode of the floating-point instructions) | `make pnr PNR_TOP=fm_core` |
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
-| `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vlane` |
+| `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer (release 1.0 RTL, without the floating-point unit and adder, which add about 27,000 cells before placement) | `make pnr PNR_TOP=fm_vlane` |
 | `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin) | `make pnr PNR_TOP=fm_icache` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed | `make gls-top` |
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
@@ -330,7 +356,7 @@ the range over every clock pin of the unit:
 | `fm_ebp` | 158.8 to 199.3 ps | 81.8 to 103.9 ps |
 | `fm_apb_regs` | 117.8 to 135.5 ps | 59.2 to 71.1 ps |
 | `fm_ni` | 173.2 to 212.4 ps | 101.3 to 130.7 ps |
-| `fm_nlu` | 109.1 to 128.1 ps | 59.5 to 72.3 ps |
+| `fm_nlu` | 125.4 to 149.0 ps | 71.5 to 87.8 ps |
 | `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
 | `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
 | `fm_dma` | 248.8 to 296.6 ps | 146.5 to 185.9 ps |
@@ -354,6 +380,22 @@ checks that remain, each with its reason. Failing top-level tests and
 missed coverage checks would be listed in `dv/tests/known_failures.txt`,
 which is empty.
 
+- The lane's FP32 significand product is built from 12-bit pieces: two
+  12x12 products in its first stage and the sum of two in its second, 288
+  partial-product bits per stage against the 256 of a 16x16 multiply. The
+  rule of one 16x16 multiply per stage is read as a bound on depth, which
+  this meets (`fm_vfpu` times with +576.2 ps before placement), not on
+  area.
+- A reduction issued behind a `vfredsum.vs` waits until 5 cycles after the
+  sum's last group, and a second `vfredsum.vs` until 2 x `LANES` cycles
+  after it, because the tree's first level takes the partial sums one pair
+  per cycle from a single adder per level (five adders in the large build
+  instead of sixteen). The sum's result comes 34 cycles after its last
+  group (26 in the small build). No target depends on either, and the
+  floating-point softmax and LayerNorm rows are reported as measured.
+- The bank arbiter still tracks the `vfredsum.vs` write slot, which now
+  feeds only the assertion that the slot is always free, so synthesis
+  removes it.
 - Lockstep comparison reports a store seen only in the RTL once its hart has
   committed again and 20,000 cycles have passed, because a serialized vector
   store into DRAM commits only after its last write response. A stray store
@@ -417,7 +459,7 @@ which is empty.
 - `make ci` misses its aim of 30 minutes on two cores (35 min 19 s, 68 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 51
+  as the run-time section of the verification document shows. 59
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
