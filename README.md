@@ -90,9 +90,10 @@ own figures. No wrong result, lost or duplicated transfer, or hang that the
 ports can reach is known. The measured results below give each target with
 its figure and make target.
 
-On this tree we ran `make ci` (through `.ci/run`), the top-level tests of
-both builds on seed 1, the synthesis of `fm_vfpu`, `fm_vfadd` and `fm_nlu`,
-and the mutants of the new rows. The floating-point rows of the results
+On this tree we ran `make ci` (through `.ci/run`), `make test-top-release`
+(both builds, seed 1), the synthesis of `fm_vector`, `fm_vfpu`, `fm_vfadd`
+and `fm_nlu`, the layouts of `fm_nlu` and `fm_vfpu` with the reset check of
+their routed netlists, and the mutants of the new rows. The floating-point rows of the results
 table, the softmax and GEMM targets, the gating at a barrier and the
 barrier release were measured on this tree. The other synthesis and layout
 rows come from the release 1.0 tree or earlier, and a row says so where
@@ -222,7 +223,8 @@ of one hart (`fp_gelu`, `fp_convert`, `fp_rules`, `fp_nlu_corners`,
 vector lane timing and AXI limit tests (`vlsu_timing` and
 `axi_outstanding`), which `make ci` still runs on the small build, and the
 random programs, which exercise one hart at a time and run on the small
-build in `make ci`. On this tree `make test-top-release` RELEASE_RESULT,
+build in `make ci`. On this tree `make test-top-release` passed all 208
+tests on seed 1 (107 on the large build and 101 on the small),
 built with coverage as `make ci` builds them (on the release tree it
 passed all 179 tests of that tree). The four mutants that only
 top-level tests kill (the cluster peripherals and the host registers) are
@@ -255,23 +257,23 @@ those of the specification.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 229 cycles (small build: 461) | `make test-vector` |
-| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564) | `make test-top` (`softmax_target`, `softmax_random`) |
+| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 229 cycles (small build: 461), on release 1.0 and on this tree | `make test-vector` |
+| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 of release 1.0 and on seed 1 of this tree (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564) | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 27 cycles (53 and 91 one instruction at a time, 37 and 41 with two in flight) | `make test-vector` |
-| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
+| 64x64x64 INT8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of peak | 14.08 MAC per cycle per core, 88.0%, on seeds 1 to 3 of release 1.0 and on seed 1 of this tree (whole kernel with its DMA: 52.9%, 50.2% and 39.9%; small build: 7.12 of 8, 89.0%) | `make test-top` (`gemm_target`, `gemm`) |
 | Back-to-back `vfdot4` (E4M3 and E5M2, `.vv` and `.vx`, LMUL 8) | 4 FP8 MAC per cycle per lane | 4.00 (readings 4.000 to 4.005) on both builds | `make test-top` (`fp_rate`) |
 | Back-to-back `vfdot2` (`.vv` and `.vx`, LMUL 8) | 2 BF16 MAC per cycle per lane | 2.00 on both builds | `make test-top` (`fp_rate`) |
 | 64x64x64 FP8 GEMM, four cores from shared memory, compute loop of the slowest core | 75% of FP8 peak | E4M3 13.68 MAC per cycle per core, 85.5%, E5M2 13.65, 85.3%, on seed 1 (whole kernel with its DMA: 45.9% and 58.7%; small build: 86.3% for both) | `make test-top` (`fp_gemm8_target`, `fp_gemm8`) |
 | 64x64x64 BF16 GEMM, same | none | 7.53 MAC per cycle per core, 94.1% of the BF16 peak of 8 (small build: 94.7%) | `make test-top` (`fp_gemm16`) |
 | Softmax of a 256-element FP32 row and of a BF16 row, first load to last store, every core of cluster 0 at once on warm code | reported in cycles | FP32 528 to 529 cycles, BF16 769 (small build: 904 and 1,293) | `make test-top` (`fp_softmax`) |
 | LayerNorm of a 256-element FP32 row, same | reported in cycles | 668 to 670 cycles (small build: 1,091 to 1,093) | `make test-top` (`fp_layernorm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.2% of 222,451 flop bits (small build: 92.9% of 85,203) | `make test-top` (`gating_barrier`) |
-| Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5) | `make test-top` (`barrier_release`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.8% of 279,299 flop bits with the floating-point units (small build: 94.0% of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
+| Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5), on this tree and on release 1.0 | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 (BF16 results of `vfgelu.v`: 0.0284) | `make test-nlu-accuracy` |
