@@ -967,7 +967,7 @@ its design work, and DR-18 to DR-23 came out of that review.
      - ``make test-vector`` and top ``fp_reduce`` (the three reductions at
        LMUL 1 to 8, masked, beside the other pipes, against the model);
        top ``softmax_target`` unchanged
-     - not yet run
+     - passes (``make test-vector``, top ``fp_reduce`` on both builds, ``softmax_target`` at 250 cycles on seed 1)
    * - DR-19
      - FP8 results of the NLU cannot meet the error bounds. E4M3
        GELU(2.9) = 2.895 rounds to 3.0 (0.105 off), an E4M3 probability
@@ -979,7 +979,7 @@ its design work, and DR-18 to DR-23 came out of that review.
        stays below 0.03).
      - ``make test-nlu-accuracy`` (every BF16 input code of each
        floating-point NLU instruction against float64)
-     - not yet run
+     - passes (worst 0.0284 for GELU, 2.2e-3 per probability, 3.9e-3 relative for the inverse square root)
    * - DR-20
      - Conversions in the multiply pipe and stage 8 of the NLU reach one
        shared rounding unit in the same cycle, and nothing books it.
@@ -988,7 +988,7 @@ its design work, and DR-18 to DR-23 came out of that review.
        rounds to BF16 on its own.
      - top ``fp_nlu_convert`` (a conversion stream beside a ``vfexp.vx``
        stream, against the model)
-     - not yet run
+     - passes (top ``fp_nlu_convert`` on both builds)
    * - DR-21
      - With FP8 result formats, an NLU overflow such as exp(7) in E4M3 has
        no defined result, and an E5M2 infinity does not convert exactly.
@@ -997,7 +997,7 @@ its design work, and DR-18 to DR-23 came out of that review.
        and the specification lists every special result.
      - ``make test-nlu`` and top ``fp_nlu_corners`` (every floating-point
        special result)
-     - not yet run
+     - passes (``make test-nlu``, top ``fp_nlu_corners`` on both builds)
    * - DR-22
      - ``vfdot4.e4m3`` with ``vd`` = -0 and four -0 products gives -0 by
        IEEE addition but +0 when an exact fixed-point sum is added to
@@ -1007,7 +1007,7 @@ its design work, and DR-18 to DR-23 came out of that review.
        products gives it, so it is -0 only when every term is -0.
      - ``make test-vfpu`` (directed signed-zero cases), ``make
        test-fp-model`` and the random top-level programs
-     - not yet run
+     - passes (``make test-vfpu``, ``make test-fp-model``, random programs)
    * - DR-23
      - The plan said narrow codes sit zero-extended as ``vrequant.vx``
        leaves an int8, but ``vrequant.vx`` sign-extends. It also gave the
@@ -1018,7 +1018,7 @@ its design work, and DR-18 to DR-23 came out of that review.
        multiply-accumulates per cycle).
      - top ``fp_convert`` (nonzero upper bits) and top ``fp_rate`` on both
        builds
-     - not yet run
+     - passes (top ``fp_convert`` on both builds, ``fp_rate`` at 4.00 and 2.00 on both builds)
 
 The specification of the floating-point instructions was then read against
 the plan by a reviewer who had no part in either, before the lane RTL was
@@ -1047,7 +1047,7 @@ sum reduction was built.
        and bounds the argument error by 2^-9 + 2^-16.
      - ``make test-nlu`` (the pair above and ``0x4380_0040`` against
        ``0x4348_0001``, checked against the text and then the RTL)
-     - not yet run
+     - passes
    * - FR-2
      - The suggested floating-point NLU stages put GELU's multiply and
        its 29-bit add in stage 7, against the one-multiply rule of the
@@ -1058,7 +1058,7 @@ sum reduction was built.
        partial products, as the Q7.8 GELU's product already does in the
        RTL, and the text says so. Stage 8 adds p to ``sc + 127``.
      - ``make synth SYN_TOP=fm_nlu`` and ``make test-nlu``
-     - not yet run
+     - passes (``fm_nlu`` +351.4 ps before placement and +91.8 ps after layout)
    * - FR-3
      - ``vfredsum.vs`` at ``vstart`` = 2 and ``vl`` = 8. The working notes
        of the design summed elements 2 to 7 where the specification
@@ -1070,7 +1070,7 @@ sum reduction was built.
      - ``make test-core`` (``fp_illegal``), top ``fp_rules`` (each
        floating-point reduction at a nonzero ``vstart``, with ``vstart``
        kept)
-     - not yet run
+     - passes (``fp_illegal``, top ``fp_rules`` on both builds)
    * - FR-4
      - ``vgelu.v`` with a ``vs1`` field of 5, or ``vexp`` with ``funct3``
        ``000``. The text named the illegal forms of the new instructions
@@ -1083,7 +1083,7 @@ sum reduction was built.
        already did.
      - ``make test-core`` and ``make test-refmodel`` (``fp_illegal``, which
        also tries the integer forms)
-     - not yet run
+     - passes
    * - FR-5
      - The floating-point accuracy table left out ``vfrsqrtmul.vx``, the
        instruction that LayerNorm uses, whose truncation of x to 16 bits
@@ -1091,7 +1091,7 @@ sum reduction was built.
      - minor
      - A row for ``vfrsqrtmul.vx`` against the inverse square root bound.
      - ``make test-nlu-accuracy``
-     - not yet run
+     - passes (3.9e-3)
    * - FR-6
      - A ``vfredsum.vs`` books its W1 write 34 cycles ahead in the large
        build and 26 in the small one, further than any other pipe books
@@ -1105,4 +1105,4 @@ sum reduction was built.
        keep theirs.
      - ``make test-vector`` (the assertion, ``vfredsum.vs`` beside a
        stream of dot products)
-     - not yet run
+     - passes
