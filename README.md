@@ -163,7 +163,7 @@ Misses and checks that did not run:
   before placement. The release layout of the lane (62,425 cells) already
   took 19.7 GB in detailed routing, so one layout of the larger lane may
   not fit the machine's 24 GiB. The floating-point unit is laid out as a
-  part of its own instead (`fm_vfpu`, in the results). The layouts of
+  part of its own instead (`fm_vfpu`, which passes). The layouts of
   `fm_core` and `fm_vseq`, whose decode changed, have not been rerun.
 - `make gls-top` and `make gls-reduced` ran on the release tree, not on
   this one, and the routed-netlist reset check on this tree ran for the
@@ -300,6 +300,7 @@ those of the specification.
 | `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand) | `make pnr PNR_TOP=fm_memtile` |
 | `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
 | `fm_nlu` layout (part: the lane's NLU) | same | 14,546 cells, 1,834 um2, setup +91.8 / +1126.7 ps, hold +92.0 / +44.2 ps, no DRC violation, no hold buffer, with the floating-point path (release 1.0 RTL: 10,865 cells, setup +944.7 ps) | `make pnr PNR_TOP=fm_nlu` |
+| `fm_vfpu` layout (part: one lane's floating-point unit) | same | 23,819 cells, 3,221 um2, setup +222.4 / +1188.1 ps, hold +100.2 / +46.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vfpu` |
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer (release 1.0 RTL, before the floating-point micro-ops) | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
 | `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release) | `make pnr PNR_TOP=fm_dma` |
@@ -309,7 +310,7 @@ those of the specification.
 | `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin) | `make pnr PNR_TOP=fm_icache` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed | `make gls-top` |
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of all 13 units pass, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_nlu`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu` and `fm_vfpu` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.4% of branch points in total, every unit at 97.2% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
 | Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
@@ -359,6 +360,7 @@ the range over every clock pin of the unit:
 | `fm_apb_regs` | 117.8 to 135.5 ps | 59.2 to 71.1 ps |
 | `fm_ni` | 173.2 to 212.4 ps | 101.3 to 130.7 ps |
 | `fm_nlu` | 125.4 to 149.0 ps | 71.5 to 87.8 ps |
+| `fm_vfpu` | 162.2 to 191.4 ps | 94.7 to 115.1 ps |
 | `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
 | `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
 | `fm_dma` | 248.8 to 296.6 ps | 146.5 to 185.9 ps |
@@ -370,9 +372,11 @@ the range over every clock pin of the unit:
 | `fm_icache` | 323.4 to 374.2 ps | 195.7 to 231.5 ps |
 
 `make gls-units` runs the all-X reset check on every laid-out unit's routed
-netlist. It passes on all thirteen, the instruction cache's included, and
-each unit's bench also passes on its synthesized netlist (`make gls-reset
-GLS_TOP=<unit> GLS_PARAMS=`).
+netlist. It passes on all fourteen, the instruction cache's included, and
+each unit's bench of release 1.0 also passes on its synthesized netlist
+(`make gls-reset GLS_TOP=<unit> GLS_PARAMS=`). On this tree it ran on the
+routed netlists of `fm_nlu` and `fm_vfpu`, whose layouts are this tree's,
+and the other twelve results are from their own layouts' trees.
 
 ## Known issues
 
