@@ -3235,12 +3235,23 @@ after clock tree synthesis and after global routing.
      - 173.2 to 212.4 ps, 101.3 to 130.7 ps
      - passes, no DRC violation, no hold buffer (third run, detailed routing resumed from global routing: 43 min on five threads, 9.2 GB)
    * - ``fm_nlu``
-     - 10,865
-     - 1,382 um²
-     - +944.7 ps, +1449.3 ps
-     - +84.7 ps, +48.9 ps
-     - 109.1 to 128.1 ps, 59.5 to 72.3 ps
-     - passes, no DRC violation, no hold buffer (13 min, 4.8 GB)
+     - 14,546
+     - 1,834 um²
+     - +91.8 ps, +1126.7 ps
+     - +92.0 ps, +44.2 ps
+     - 125.4 to 149.0 ps, 71.5 to 87.8 ps
+     - passes with the floating-point path, no DRC violation, no hold buffer
+       (36 min on two threads while other jobs ran, detailed routing 4.5 GB).
+       The release 1.0 layout without it had 10,865 cells, 1,382 um² and
+       setup +944.7 ps, +1449.3 ps
+   * - ``fm_vfpu``
+     - 23,819
+     - 3,221 um²
+     - +222.4 ps, +1188.1 ps
+     - +100.2 ps, +46.9 ps
+     - 162.2 to 191.4 ps, 94.7 to 115.1 ps
+     - passes, no DRC violation, no hold buffer (47 min on three threads
+       while other jobs ran, detailed routing 7.3 GB)
    * - ``fm_vseq``
      - 14,055
      - 1,724 um²
@@ -3542,10 +3553,13 @@ arrives. A DMI wait flag of the host registers that stays unknown, or a
 pipe valid of the lane, passes. Each bench was shown to fail on a copy of
 its netlist in which one flop holds its unknown start value.
 
-All thirteen benches pass on the synthesized netlists of the units at their
-default parameters (the large build), and on the routed netlists of all
-thirteen. The instruction cache's routed netlist is that of its second
-layout, and it passed again on the release tree.
+All thirteen benches of release 1.0 pass on the synthesized netlists of the
+units at their default parameters (the large build), and on the routed
+netlists of all thirteen. The instruction cache's routed netlist is that of
+its second layout, and it passed again on the release tree. With the
+floating-point paths, the NLU's bench and the new bench of the lane FP unit
+(``syn/gls/tb_vfpu_reset.sv``) pass on the routed netlists of their layouts
+on the current tree, and on their synthesized netlists as the table says.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
@@ -3591,9 +3605,13 @@ layout, and it passed again on the release tree.
      - pass, 9 s
      - pass, 12 s
    * - ``fm_nlu``
-     - 11,395
-     - pass, 2 s
-     - pass, 1 s
+     - 15,320 with the floating-point path (11,395 in release 1.0)
+     - pass, 3 s
+     - pass, 3 s
+   * - ``fm_vfpu``
+     - 24,920
+     - pass, 4 s
+     - pass, 4 s
    * - ``fm_vseq``
      - 14,541
      - pass, 2 s
