@@ -3606,11 +3606,11 @@ on the current tree, and on their synthesized netlists as the table says.
      - pass, 12 s
    * - ``fm_nlu``
      - 15,320 with the floating-point path (11,395 in release 1.0)
-     - pass, 3 s
+     - pass
      - pass, 3 s
    * - ``fm_vfpu``
      - 24,920
-     - pass, 4 s
+     - pass
      - pass, 4 s
    * - ``fm_vseq``
      - 14,541
