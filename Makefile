@@ -99,8 +99,9 @@ clean:
 # in two makes on $(JOBS) job slots each, with -k so that every test runs to
 # its result. The first builds the large build's top-level harness, the
 # longest chain of the run, while elab, lint and the proofs fill the other
-# slots. Started together with the unit models instead, its compile lost the
-# job slots to theirs. The second make runs the other tests, then coverage,
+# slots, and then the small build's harness fills the slot that the large
+# one's Verilation, a single job, leaves idle. Started together with the unit
+# models instead, the large harness's compile lost the job slots to theirs. The second make runs the other tests, then coverage,
 # which merges the data their runs wrote, and the mutants, whose copies find
 # the unit models in the compiler cache. Every target prints a closing line
 # "NAME: N passed, M failed", and a missing line counts as one failure.
@@ -125,7 +126,7 @@ SHELL := $(CURDIR)/mk/ci_shell.sh
 endif
 $(foreach stage,$(CI_STAGES),$(eval ci-$(stage): export FM_CI_STAGE := $(stage)))
 
-CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut
+CI_FIRST := $(TOP_BUILD)/top-large/Vfm_dut $(TOP_BUILD)/top-small/Vfm_dut
 $(CI_FIRST): export FM_CI_STAGE := test
 ci_make = FM_CI_CPU=$(abspath $(CI_LOG))/cpu $(MAKE) -k -j$(JOBS) --no-print-directory --output-sync=target
 

@@ -3094,6 +3094,17 @@ no access can reach the PMP check before it has been loaded, so the reset
 value was never read. The reset was dropped from the register, and the row
 left the table with its line.
 
+The floating-point paths added ``M66`` to ``M77``, drawn with ``--since``
+from the lines that the paths added or changed in the lane FP unit, the
+NLU, the core's vector decode and the vector unit, and the first run killed
+all twelve except ``M75`` and ``M76``. The vector bench has since gained a
+check that an ALU instruction behind ``vfredsum.vs`` does not wait for the
+sum, and ``vfdot2`` cases whose first step cancels exactly, which kill both.
+The same work removed two older rows with their lines: ``M16``, whose line
+in ``fm_nlu.sv`` now also names the floating-point operations, and ``M28``,
+whose text in ``fm_valu_ctrl.sv`` moved and now stands on three lines, so
+the script can no longer find it.
+
 Layout and netlist checks
 -------------------------
 

@@ -72,9 +72,10 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 # make test-top-release
 TOP_TESTS_SAME_PER_BUILD := vlsu_timing axi_outstanding
 # fp_gemm8_target runs the FP8 GEMM program with every check of fp_gemm8 on
-# the large build, and a conversion stream beside the NLU loads each lane as
-# in the small build, so their large-build runs wait for make test-top-release
-TOP_TESTS_FP_RELEASE := fp_gemm8 fp_nlu_convert
+# the large build, and the other floating-point programs load each lane as in
+# the small build, so their large-build runs wait for make test-top-release.
+# The four-lane order of vfredsum.vs is also checked by make test-vector.
+TOP_TESTS_FP_RELEASE := fp_gemm8 fp_nlu_convert fp_gemm16 fp_softmax fp_layernorm fp_chain fp_reduce fp_rate
 TOP_RELEASE_RANDOM_SEEDS_large := $(TOP_RANDOM_SEEDS_large)
 TOP_RELEASE_ERROR_SEEDS_large := $(TOP_ERROR_SEEDS_large)
 TOP_TESTS_ALL_large := $(TOP_TESTS_COMMON) $(TOP_TESTS_KERNELS_LARGE) $(TOP_TESTS_FP_LARGE) \
