@@ -208,7 +208,7 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 59 large-build runs of
+To keep `make ci` within an hour on two cores, 65 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
@@ -216,10 +216,11 @@ Q-channel control of one cluster, run control, abstract commands and
 counters of one hart, the block reset, the serial store path,
 `qchannel_barrier_dma`, the drain limit, the host interrupt's set and clear,
 the test enable of the clock gates and the register, address-map,
-protection, cache, barrier and NLU rule tests), the floating-point tests
-of one hart (`fp_gelu`, `fp_convert`, `fp_rules`, `fp_nlu_corners`,
-`fp_interrupt` and `fp_debug_halt`), `fp_gemm8`, whose large-build run
-`fp_gemm8_target` repeats with its target, and `fp_nlu_convert`, the
+protection, cache, barrier and NLU rule tests), every floating-point test
+but `fp_gemm8_target`, which runs the program of `fp_gemm8` on the large
+build with its target (a floating-point program loads each lane as it does
+in the small build, and `make test-vector` checks the four-lane order of
+`vfredsum.vs`), the
 vector lane timing and AXI limit tests (`vlsu_timing` and
 `axi_outstanding`), which `make ci` still runs on the small build, and the
 random programs, which exercise one hart at a time and run on the small
@@ -465,7 +466,7 @@ which is empty.
 - `make ci` misses its aim of 30 minutes on two cores (35 min 19 s, 68 CPU-minutes), although
   it is within the limit of 60. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 59
+  as the run-time section of the verification document shows. 65
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
