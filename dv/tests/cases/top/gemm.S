@@ -273,52 +273,7 @@ k_last:
 
   wait_event_routine
 
-# Pushes a3 rows of a2 bytes from a0 to a1, with row strides a4 and a5,
-# and leaves the descriptor ID in a7. Uses t0 and t1.
-dma_push:
-  dma_addresses
-  li t0, FM_DMA_COUNT1
-  sw a3, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE1
-  sw a4, 0(t0)
-  li t0, FM_DMA_DST_STRIDE1
-  sw a5, 0(t0)
-  li t1, 1
-  li t0, FM_DMA_COUNT2
-  sw t1, 0(t0)
-  li t0, FM_DMA_SRC_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_DST_STRIDE2
-  sw zero, 0(t0)
-  li t0, FM_DMA_PUSH
-  lw a7, 0(t0)
-  bltz a7, dma_failed
-  ret
-
-# Waits until descriptor a7 has completed, and with it every descriptor
-# pushed before it, and fails unless a7 is done. Uses t0 to t3.
-dma_wait:
-  li t0, FM_EBP_EVT_MASK
-  li t1, FM_EVT_DMA
-  sw t1, 0(t0)
-  slli t3, a7, 2
-  li t0, FM_DMA_DESC_STATUS(0)
-  add t3, t3, t0
-1:
-  li t0, FM_EBP_EVT_WAIT
-  lw t1, 0(t0)
-  li t0, FM_EBP_EVT_STATUS
-  li t1, FM_EVT_DMA
-  sw t1, 0(t0)
-  lw t1, 0(t3)
-  beqz t1, 1b
-  li t0, FM_DMA_DONE
-  bne t1, t0, dma_failed
-  ret
-
-dma_failed:
-  li a0, 2
-  j fm_exit
+#include "gemm_dma.inc"
 
   .data
   .align 6
