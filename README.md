@@ -153,8 +153,8 @@ the RTL of its unit has changed since.
 
 Misses and checks that did not run:
 
-- `make ci` misses its aim of 30 minutes on two cores: CI_TIME on this
-  tree, within the limit of 60 (35 min 19 s on the release tree).
+- `make ci` misses its aim of 30 minutes on two cores: 53 min 08 s on
+  this tree, within the limit of 60 (35 min 19 s on the release tree).
 - The synthesis of `fm_cluster` and `fm_top` has not run with the
   floating-point units. The vector unit with them passes before placement
   (`fm_vector`, +243.4 ps), and so do the new units on their own.
@@ -283,7 +283,7 @@ those of the specification.
 | DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
-| `make ci` | 30 minutes on two cores, 60 at most | 35 min 19 s on the release tree from a clean clone with an empty home and compiler cache, 68 CPU-minutes, with a layout on four of the machine's other cores (`.ci/run` under `taskset -c 0,1`, 35 min 26 s with its package install; before the changes of the run-time section: 54 min 49 s and 105 CPU-minutes); the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
+| `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner | `make synth SYN_TOP=fm_memtile` |
@@ -313,8 +313,8 @@ those of the specification.
 | Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
 | Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu` and `fm_vfpu` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
-| RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.4% of branch points in total, every unit at 97.2% or more and 94.6% or more (exclusions and figures in `doc/verification.rst`) | `make coverage` |
-| Test-plan cover points | every point hit | 142 of 142 checks met | `make coverage` |
+| RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.5% of branch points in total, every unit at 97.0% or more and 94.6% or more (the floating-point unit and its adder 97.0% and 96.8%) (exclusions and figures in `doc/verification.rst`) | `make coverage` |
+| Test-plan cover points | every point hit | 233 of 233 checks met, with the floating-point unit's operand classes, ties and saturations | `make coverage` |
 | Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
 | Shared-memory bank model | no error | 157,034 states, no error | `make model` |
 
@@ -463,8 +463,11 @@ which is empty.
 - The shared-memory proofs keep three ports and two banks.
 - Mutant `M18` is waived as equivalent with a written reason but without a
   proof.
-- `make ci` misses its aim of 30 minutes on two cores (35 min 19 s, 68 CPU-minutes), although
-  it is within the limit of 60. The two top-level harnesses and their
+- `make ci` misses its aim of 30 minutes on two cores (53 min 08 s and 105
+  CPU-minutes on this tree, 35 min 19 s on the release tree), although it
+  is within the limit of 60 with 7 minutes to spare. The floating-point
+  paths added about 37 CPU-minutes: a larger top-level harness, the new
+  benches and twelve mutant rows. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
   as the run-time section of the verification document shows. 65
   large-build test runs and the four mutants that only top-level tests
