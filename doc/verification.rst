@@ -1879,6 +1879,29 @@ and misses the aim of 30. Most of what is left is the two top-level
 harnesses and their tests, the unit models and the mutants' recompiles,
 and none of them can be cut further without dropping checks.
 
+The floating-point paths took the run over the bound. The first
+``.ci/run`` under ``taskset -c 0,1`` on the tree with them took 61 min 02 s
+and 118 CPU minutes. The large harness's generated C++ grew from 313 MB to
+412 MB and its build to about 21.5 CPU minutes, the mutant stage grew from
+14 to 34 CPU minutes with the twelve new rows and the larger vector bench,
+and the new benches and top-level tests added the rest. Two changes
+followed:
+
+* Of the floating-point top-level tests only ``fp_gemm8_target`` runs on
+  the large build in ``make ci``. The others load each lane as they do in
+  the small build, which runs all of them, ``make test-vector`` checks the
+  four-lane order of ``vfredsum.vs``, and ``make test-top-release`` still
+  runs every one on both builds.
+* The first make also builds the small harness, whose jobs fill the slot
+  that the large harness's Verilation, a single job of about six minutes,
+  left idle.
+
+The second run, from a clean clone with an empty ``HOME`` and compiler
+cache, took 53 min 08 s and 105 CPU minutes (elab and lint finished after
+3 min 44 s, the proofs after 9 min 14 s, and the tests, the mutants and
+coverage after 53 min 03 s to 53 min 08 s). Another ``.ci/run`` used the
+machine's six other cores for its first 24 minutes.
+
 Debug and counter tests
 -----------------------
 
