@@ -212,16 +212,16 @@ package fm_pkg;
 
   // The floating-point operations are {funct6[5], funct6[2:0]}
   typedef enum logic [3:0] {
-    NLU_EXP      = 4'd0,
-    NLU_RECMUL   = 4'd1,
-    NLU_RSQRT    = 4'd2,
-    NLU_RSQRTMUL = 4'd3,
-    NLU_GELU     = 4'd4,
-    NLU_FEXP     = 4'd8,
-    NLU_FRECMUL  = 4'd9,
-    NLU_FRSQRT   = 4'd10,
+    NLU_EXP       = 4'd0,
+    NLU_RECMUL    = 4'd1,
+    NLU_RSQRT     = 4'd2,
+    NLU_RSQRTMUL  = 4'd3,
+    NLU_GELU      = 4'd4,
+    NLU_FEXP      = 4'd8,
+    NLU_FRECMUL   = 4'd9,
+    NLU_FRSQRT    = 4'd10,
     NLU_FRSQRTMUL = 4'd11,
-    NLU_FGELU    = 4'd12
+    NLU_FGELU     = 4'd12
   } nlu_op_e;
 
   // Network interface requesters
@@ -410,5 +410,23 @@ package fm_pkg;
     logic [3:0]  be;
     logic [31:0] data;
   } store_trace_t;
+
+  // Leading-one position of a nonzero word
+  // Bit 0 never decides the position, so the lowest bit of each step is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [4:0] leading_one(logic [31:0] value);
+    logic [15:0] half;
+    logic [ 7:0] quarter;
+    logic [ 3:0] nibble;
+    leading_one[4] = (value[31:16] != '0);
+    half = leading_one[4] ? value[31:16] : value[15:0];
+    leading_one[3] = (half[15:8] != '0);
+    quarter = leading_one[3] ? half[15:8] : half[7:0];
+    leading_one[2] = (quarter[7:4] != '0);
+    nibble = leading_one[2] ? quarter[7:4] : quarter[3:0];
+    leading_one[1] = (nibble[3:2] != '0);
+    leading_one[0] = leading_one[1] ? nibble[3] : nibble[1];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -145,23 +145,6 @@ module fm_nlu
     return op == NLU_RSQRT || op == NLU_RSQRTMUL || op == NLU_FRSQRT || op == NLU_FRSQRTMUL;
   endfunction
 
-  // Bit 0 never decides the position, so the lowest bit of each step is unused
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [4:0] leading_one(logic [31:0] value);
-    logic [15:0] half;
-    logic [ 7:0] quarter;
-    logic [ 3:0] nibble;
-    leading_one[4] = (value[31:16] != '0);
-    half = leading_one[4] ? value[31:16] : value[15:0];
-    leading_one[3] = (half[15:8] != '0);
-    quarter = leading_one[3] ? half[15:8] : half[7:0];
-    leading_one[2] = (quarter[7:4] != '0);
-    nibble = leading_one[2] ? quarter[7:4] : quarter[3:0];
-    leading_one[1] = (nibble[3:2] != '0);
-    leading_one[0] = leading_one[1] ? nibble[3] : nibble[1];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // Valid, op and tag pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

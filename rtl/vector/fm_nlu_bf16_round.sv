@@ -4,7 +4,9 @@
 // already added to the scale in stage 7. We round the magnitude to eight
 // significant bits, ties to even, and judge overflow and tininess on the
 // rounded exponent. The result is an FP32 pattern with its low half zero.
-module fm_nlu_bf16_round (
+module fm_nlu_bf16_round
+  import fm_pkg::*;
+(
     input logic               i_sign,
     input logic        [31:0] i_magnitude,
     input logic signed [ 9:0] i_exponent,
@@ -26,23 +28,6 @@ module fm_nlu_bf16_round (
   logic signed [9:0] exponent_low;
   logic signed [9:0] exponent_high;
   logic signed [9:0] exponent;
-
-  // Only the leading one matters
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [4:0] leading_one(logic [31:0] value);
-    logic [15:0] half;
-    logic [ 7:0] quarter;
-    logic [ 3:0] nibble;
-    leading_one[4] = (value[31:16] != '0);
-    half = leading_one[4] ? value[31:16] : value[15:0];
-    leading_one[3] = (half[15:8] != '0);
-    quarter = leading_one[3] ? half[15:8] : half[7:0];
-    leading_one[2] = (quarter[7:4] != '0);
-    nibble = leading_one[2] ? quarter[7:4] : quarter[3:0];
-    leading_one[1] = (nibble[3:2] != '0);
-    leading_one[0] = leading_one[1] ? nibble[3] : nibble[1];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Normalize to bit 31
   assign lead = leading_one(i_magnitude);
