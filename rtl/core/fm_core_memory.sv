@@ -212,8 +212,10 @@ module fm_core_memory
   end
 
   // A blocking response can come back while its instruction is still held in
-  // the memory stage behind a multi-cycle execute, so we park it for
-  // write-back. Only one blocking access is ever outstanding.
+  // the memory stage, behind a multi-cycle execute or an older instruction
+  // that waits in write-back, so we park it for write-back. Only one blocking
+  // access is ever outstanding, so the parked response always belongs to it,
+  // and only its own write-back clears it.
   logic parked_valid_r;
   logic [31:0] parked_data_r;
   logic parked_err_r;
@@ -223,7 +225,7 @@ module fm_core_memory
   assign wb_waits_blocking = i_wb_valid && i_wb.blocking && i_wb.bubble == BUBBLE_NONE && !i_wb.ctrl.exc;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush || i_wb_fire) begin
+    if (!i_rst_n || i_flush || (i_wb_fire && wb_waits_blocking)) begin
       parked_valid_r <= 1'b0;
     end else if (blocking_rsp_valid && !wb_waits_blocking) begin
       parked_valid_r <= 1'b1;
@@ -293,6 +295,20 @@ module fm_core_memory
     @(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !mem_issued_r && !lsu_issued;
   endproperty
   assert property (p_flush_spares_issued_access);
+
+  // A parked response waits for its own instruction, which is either still
+  // in the memory stage or waiting in write-back
+  property p_parked_owned;
+    @(posedge i_clk) disable iff (!i_rst_n) parked_valid_r |->
+        wb_waits_blocking || (i_mem_valid && mem_issued_r && mem_blocking_r);
+  endproperty
+  assert property (p_parked_owned);
+
+  property p_response_owned;
+    @(posedge i_clk) disable iff (!i_rst_n) blocking_rsp_valid && !wb_waits_blocking |->
+        i_mem_valid && mem_issued_r && mem_blocking_r && !parked_valid_r;
+  endproperty
+  assert property (p_response_owned);
 
   property p_cancel_holds;
     @(posedge i_clk) disable iff (!i_rst_n) o_dmem_cancel && !i_dmem_rsp_valid |=> i_wb.blocking || i_flush;
