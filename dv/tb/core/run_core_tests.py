@@ -63,6 +63,12 @@ def map_windows(path, windows):
     path.write_text("\n".join(lines) + "\n")
 
 
+def drop_vector_registers(path):
+    """Leave vector register writes out of QEMU's log, since the testbench's vector stub has none."""
+    lines = [re.sub(r" v\d+ 0x[0-9a-f]+", "", line) for line in path.read_text().splitlines()]
+    path.write_text("\n".join(lines) + "\n")
+
+
 def run(command, log_path, timeout):
     with open(log_path, "w") as log:
         try:
@@ -130,6 +136,7 @@ def compare_with_qemu(name, work, rtl_log, windows, args):
         return [f"qemu_trace: {trace.stderr.strip() or trace.stdout.strip()}"]
     if windows:
         map_windows(qemu_commits, windows)
+    drop_vector_registers(qemu_commits)
     compare = subprocess.run([sys.executable, str(SCRIPTS / "compare_commits.py"), str(qemu_commits), str(rtl_log),
                               "--elf", str(elf), "--no-vector-stores"], capture_output=True, text=True)
     if compare.returncode != 0:
