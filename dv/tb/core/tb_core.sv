@@ -30,6 +30,8 @@ module tb_core;
   localparam logic [11:0] CTRL_DEBUG_VALUE = 12'h024;
   localparam logic [11:0] CTRL_PORT_HOLD = 12'h028;
   localparam logic [11:0] CTRL_TRACE_HOLD = 12'h02C;
+  localparam logic [11:0] CTRL_VECTOR_BUSY = 12'h030;
+  localparam logic [11:0] CTRL_REMOTE_LATENCY = 12'h034;
   localparam int unsigned STORE_HOLD_MAX = 6;
 
   logic clk = 1'b0;
@@ -50,6 +52,10 @@ module tb_core;
   int unsigned store_hold_percent;
   int unsigned reset_at;
   int unsigned trace_hold_cycles;
+  int unsigned min_parked_done;
+  int unsigned min_parked_entry;
+  int unsigned min_arrive_done;
+  int unsigned min_arrive_entry;
   int unsigned cycle;
   int log_file;
   int simple_file;
@@ -288,6 +294,8 @@ module tb_core;
   int unsigned wait_delay;
   logic [31:0] debug_value;
   int unsigned port_hold_armed;
+  int unsigned vector_busy;
+  int unsigned remote_latency;
   logic [31:0] exit_value;
   logic exit_seen;
 
@@ -339,6 +347,8 @@ module tb_core;
       CTRL_WAIT_DELAY: wait_delay = value;
       CTRL_DEBUG_VALUE: debug_value = value;
       CTRL_PORT_HOLD: port_hold_armed = value;
+      CTRL_VECTOR_BUSY: vector_busy = value;
+      CTRL_REMOTE_LATENCY: remote_latency = value;
       default: ;
     endcase
   endtask
@@ -368,6 +378,8 @@ module tb_core;
       wait_delay = 0;
       debug_value = '0;
       port_hold_armed = 0;
+      vector_busy = 0;
+      remote_latency = 0;
       port_new_r <= 1'b1;
       hold_left_r <= 0;
       store_hold_draw_r <= 0;
@@ -467,7 +479,7 @@ module tb_core;
           end
         end else begin
           // Blocking load or AMO outside the local shared memory
-          entry.due = cycle + 3 + $urandom_range(12);
+          entry.due = (remote_latency != 0) ? cycle + remote_latency : cycle + 3 + $urandom_range(12);
           if (!mapped(address)) begin
             entry.err = 1'b1;
           end else begin
@@ -548,6 +560,11 @@ module tb_core;
 
   vector_entry_t vector_queue[$];
   int unsigned vector_accepted;
+  int unsigned vector_busy_left;
+
+  function automatic int unsigned group_registers(vtype_t vtype);
+    return vtype.vlmul[2] ? 1 : 1 << vtype.vlmul[1:0];
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -556,7 +573,9 @@ module tb_core;
       vdone_valid <= 1'b0;
       vmem_retire <= 1'b0;
       vector_accepted = 0;
+      vector_busy_left = 0;
     end else begin
+      if (vector_busy_left != 0) vector_busy_left--;
       if (vq_valid && vq_ready) begin
         vector_entry_t entry;
         logic [6:0] opcode;
@@ -601,8 +620,9 @@ module tb_core;
           entry.due = vector_queue[$].due + 1;
         vector_queue.push_back(entry);
         vector_accepted++;
+        vector_busy_left = vector_busy * group_registers(vq.vtype);
       end
-      vq_ready <= ($urandom_range(99) >= vq_stall_percent);
+      vq_ready <= ($urandom_range(99) >= vq_stall_percent) && vector_busy_left == 0;
 
       vdone_valid <= 1'b0;
       vmem_retire <= 1'b0;
@@ -617,6 +637,42 @@ module tb_core;
   end
 
   assign vec_idle = (vector_queue.size() == 0);
+
+  // ---------------------------------------------------------------------------
+  // Blocking responses that meet an older vector instruction in write-back
+  // ---------------------------------------------------------------------------
+
+  // A blocking access can be issued from the memory stage while an older
+  // vector instruction waits in write-back, for its completion or for a
+  // queue entry. We count the cycles in which that instruction leaves
+  // write-back while the response is parked or arriving, so that a program
+  // can ask for them with plusargs.
+  int unsigned parked_done;
+  int unsigned parked_entry;
+  int unsigned arrive_done;
+  int unsigned arrive_entry;
+  logic older_vector_fire;
+
+  assign older_vector_fire = u_core.wb_fire && u_core.wb_r.ctrl.op == fm_core_pkg::OP_VECTOR &&
+                             !u_core.u_memory.wb_waits_blocking;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parked_done  <= 0;
+      parked_entry <= 0;
+      arrive_done  <= 0;
+      arrive_entry <= 0;
+    end else if (older_vector_fire) begin
+      if (u_core.u_memory.parked_valid_r) begin
+        if (vdone_valid) parked_done <= parked_done + 1;
+        if (u_core.vq_push) parked_entry <= parked_entry + 1;
+      end
+      if (u_core.u_memory.blocking_rsp_valid) begin
+        if (vdone_valid) arrive_done <= arrive_done + 1;
+        if (u_core.vq_push) arrive_entry <= arrive_entry + 1;
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Debug sequence: halt, read and write registers, single step, resume
@@ -872,6 +928,10 @@ module tb_core;
     if (!$value$plusargs("error_size=%h", error_size)) error_size = '0;
     if (!$value$plusargs("irq_step=%d", irq_step)) irq_step = 0;
     if (!$value$plusargs("irq_level=%d", irq_level)) irq_level = 0;
+    if (!$value$plusargs("min_parked_done=%d", min_parked_done)) min_parked_done = 0;
+    if (!$value$plusargs("min_parked_entry=%d", min_parked_entry)) min_parked_entry = 0;
+    if (!$value$plusargs("min_arrive_done=%d", min_arrive_done)) min_arrive_done = 0;
+    if (!$value$plusargs("min_arrive_entry=%d", min_arrive_entry)) min_arrive_entry = 0;
     void'($urandom(seed));
     if ($value$plusargs("vcd=%s", vcd_name)) begin
       $dumpfile(vcd_name);
@@ -912,6 +972,14 @@ module tb_core;
     end
     if (exit_seen && store_queue.size() != 0) begin
       $display("tb_core: %0d traced stores without a commit", store_queue.size());
+      errors++;
+    end
+    $display("tb_core: blocking responses at an older vector write-back: parked %0d/%0d, arriving %0d/%0d",
+             parked_done, parked_entry, arrive_done, arrive_entry);
+    if (parked_done < min_parked_done || parked_entry < min_parked_entry ||
+        arrive_done < min_arrive_done || arrive_entry < min_arrive_entry) begin
+      $display("tb_core: fewer than the %0d/%0d parked and %0d/%0d arriving responses asked for",
+               min_parked_done, min_parked_entry, min_arrive_done, min_arrive_entry);
       errors++;
     end
     errors += debug_errors + trace_errors;
