@@ -3098,11 +3098,19 @@ of wall time (the test's own watchdog is a kill, the wall clock is not)
 fails the run. A survivor gets a new test, or ``eqy`` or ``mcy`` proves it
 equivalent, before it can pass.
 
-The one waiver is ``M18``, which sets the default of write-back's
-register-file enable. Every write-back path sets the enable itself, traps
-and halts clear it, and the remaining case is an interrupt bubble whose
-control word is zero, so the write goes to ``x0`` and no architectural
-state changes.
+No mutant is waived, and ``dv/mutants/waivers.tsv`` holds only its header.
+``M18`` makes the default of write-back's register-file enable true. A
+vector instruction that write-back hands to the issue queue without waiting
+for its completion never sets the enable itself, and decode puts bits 11 to
+7 of every instruction into the destination field. With the fault, such an
+instruction writes its scalar operand into the scalar register that its
+``vd`` field names (``vadd.vx v5, v1, x10`` writes ``x10`` into ``x5``, and
+``vle32.v v8, (a1)`` writes the address into ``x8``). The core case
+``core_directed/vector_scalar_rd`` runs arithmetic instructions, loads and
+stores of this kind, also while they wait for a queue entry, together with
+serial accesses and the scalar-returning instructions. It checks that every
+register named by a ``vd`` field keeps its value and compares its commit
+log with QEMU, and it kills ``M18``.
 
 The 16 rows drawn for the load-store unit, the network interface, the
 links, the L2, the AXI bridge, the common blocks, the cluster peripherals
