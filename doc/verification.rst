@@ -3136,6 +3136,17 @@ in ``fm_nlu.sv`` now also names the floating-point operations, and ``M28``,
 whose text in ``fm_valu_ctrl.sv`` moved and now stands on three lines, so
 the script can no longer find it.
 
+``M78`` is the core's row drawn with ``--since`` from the lines of
+``fm_core_memory.sv`` that keep a parked blocking response until its own
+instruction leaves write-back. The clear condition of the parked response
+is the only candidate there, because the other new lines are comments and
+assertions. The row drops the negation of the reset term, so the response
+is cleared in every cycle out of reset, and a load whose response returns
+before the load reaches write-back waits for ever. ``make test-core`` kills
+it on its first seed, where seven programs fail, among them
+``core_directed/blocking_load_behind_serial`` and
+``core_directed/blocking_load_behind_full_queue``.
+
 Layout and netlist checks
 -------------------------
 
