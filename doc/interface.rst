@@ -130,8 +130,12 @@ inside the block.
      - ``rready`` is always high.
 
 At most 16 reads and 16 writes are outstanding, each with its own ID, so
-the DRAM controller may complete them in any order. ``SLVERR`` and
-``DECERR`` are both reported to the requester as an error response.
+the DRAM controller may complete them in any order. The memory tile still
+returns read data to the requesters in the order in which it admitted the
+reads, so one slow DRAM read delays the DRAM read responses of every
+requester admitted after it. Write responses are returned as they arrive.
+``SLVERR`` and ``DECERR`` are both reported to the requester as an error
+response.
 
 The DRAM controller must be reset with the block by ``i_rst_n``. As AXI4
 requires of a subordinate, it then drives ``bvalid`` and ``rvalid`` low during
@@ -240,13 +244,15 @@ The APB register block is reset by ``i_rst_n`` only.
      - RW
      - 0
      - One bit per hart. A hart leaves reset and fetches only while its bit
-       is set. Clearing a bit has no effect on a running hart.
+       is set. Clearing a bit has no effect on a running hart. Bits of harts
+       that the build does not have read as zero.
    * - ``0x018``
      - ``POWER_REQ``
      - RW
      - 0
      - One bit per cluster. A set bit drives the cluster's QACTIVE high and
-       makes the cluster deny every Q-channel request.
+       makes the cluster deny every Q-channel request. Bits of clusters that
+       the build does not have read as zero.
    * - ``0x020 + 4c``
      - ``DOORBELL[c]``
      - WO
@@ -263,7 +269,7 @@ The APB register block is reset by ``i_rst_n`` only.
      - ``IRQ_MASK[c]``
      - RW
      - 0
-     - Interrupt enable of cluster ``c``.
+     - Interrupt enable of cluster ``c``, all 32 bits.
    * - ``0x080``
      - ``QSTATE``
      - RO
@@ -525,7 +531,7 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x010``
      - ``EVT_MASK``
      - RW, per core
-     - Events that complete a wait load. Reset 0.
+     - Events that complete a wait load. Bits 31:12 read as zero. Reset 0.
    * - ``0x014``
      - ``EVT_STATUS``
      - RO/W1C, per core
@@ -533,7 +539,8 @@ Event and barrier unit (``0x1F00_0000``)
    * - ``0x018``
      - ``EVT_IRQ_MASK``
      - RW, per core
-     - Events that raise the core's machine external interrupt. Reset 0.
+     - Events that raise the core's machine external interrupt. Bits 31:12
+       read as zero. Reset 0.
    * - ``0x01C``
      - ``EVT_WAIT``
      - RO, per core
@@ -739,6 +746,18 @@ completions.
      - The load returns the second store's data. DRAM accesses that
        overlap an outstanding write, and writes that overlap an
        outstanding read, wait in the AXI bridge.
+   * - Requests of any master to the memory tile (L2 and DRAM)
+     - The tile takes one request at a time, in turn from its word and its
+       burst request queue. A DRAM request that waits in the AXI bridge
+       holds every other request to the tile until the bridge admits it,
+       whatever its master or target, so L2 accesses and instruction
+       refills of every cluster wait too. An access that overlaps an
+       outstanding write, or a write that overlaps an outstanding read,
+       waits until that response has arrived. Any DRAM request also waits
+       while all 16 IDs of its kind are in use or the AXI port holds off
+       its address or write data. For example, a DMA that writes one DRAM
+       block twice holds the L2 loads of other clusters for the whole
+       latency of the first write.
    * - A vector store then an overlapping vector load of one hart
      - The load sees the store's data.
    * - A vector load then an overlapping vector store of one hart
@@ -763,10 +782,47 @@ Scalar core
 
 Each core implements RV32IMAC, Zicsr and Zifencei, with machine and user
 modes, and the vector subset below. AMOs, LR and SC are executed by the
-shared memory, so they are limited as the address map says, and
-``misa.A`` is set. The core has four PMP
+shared memory, so they are limited as the address map says. ``misa`` reads
+``0x4010_1105`` (RV32 with A, C, I, M and U). Its V bit is clear, because
+the vector subset is not the V extension. The core has four PMP
 regions (``pmpcfg0``, ``pmpaddr0`` to ``pmpaddr3``, with OFF, TOR, NA4,
 NAPOT and lock). ``mtvec`` supports direct mode only.
+
+The core has the CSRs below. Any other CSR number (``time``, ``timeh``,
+``menvcfg``, ``mseccfg`` and ``tselect`` among them) raises an
+illegal-instruction exception.
+
+.. list-table:: CSRs
+   :header-rows: 1
+
+   * - CSRs
+     - Notes
+   * - ``mstatus``, ``misa``, ``mie``, ``mtvec``, ``mcounteren``,
+       ``mcountinhibit``, ``mscratch``, ``mepc``, ``mcause``, ``mtval``,
+       ``mip``
+     - Machine mode, as this section describes.
+   * - ``mvendorid``, ``marchid``, ``mimpid``, ``mconfigptr``
+     - Read-only, read as zero.
+   * - ``mhartid``
+     - Read-only, the hart ID.
+   * - ``pmpcfg0``, ``pmpaddr0`` to ``pmpaddr3``
+     - The four PMP regions.
+   * - ``mcycle``, ``minstret``, ``mhpmcounter3`` to ``mhpmcounter8`` and
+       their upper halves
+     - Performance counters, described below.
+   * - ``cycle``, ``instret``, ``hpmcounter3`` to ``hpmcounter31`` and
+       their upper halves
+     - Read-only copies of the machine counters, for user mode as
+       ``mcounteren`` allows.
+   * - ``vstart``, ``vxsat``, ``vxrm``, ``vcsr``, ``vl``, ``vtype``,
+       ``vlenb``
+     - Vector CSRs.
+   * - ``dcsr``, ``dpc``
+     - Reached only by abstract commands of the debug module.
+   * - ``mstatush``, ``pmpcfg1`` to ``pmpcfg3``, ``pmpaddr4`` to
+       ``pmpaddr15``, ``mhpmevent3`` to ``mhpmevent31``, ``mhpmcounter9``
+       to ``mhpmcounter31`` and their upper halves
+     - Read as zero. Writes are ignored.
 
 Interrupts are the machine external interrupt (``mip.MEIP``), driven by
 ``EVT_STATUS & EVT_IRQ_MASK``, and local interrupt 16 (``mip`` bit 16),
@@ -823,8 +879,8 @@ The following follow ordinary RISC-V practice and are listed because
 tests depend on them:
 
 * ``mtval`` holds the instruction bits on an illegal-instruction
-  exception, the faulting address on an access or misaligned fault, and
-  zero otherwise.
+  exception, the faulting address on an access or misaligned fault, the
+  address of the instruction on a breakpoint, and zero otherwise.
 * ``mstatus.VS`` is implemented and reset to Off. While it is Off, vector
   instructions and vector CSRs raise an illegal-instruction exception.
   Any vector instruction or vector CSR write sets it to Dirty, and
@@ -872,9 +928,12 @@ small one) and ``ELEN`` is 32. The implemented subset of the RISC-V vector
 extension is:
 
 * ``vsetvli``, ``vsetivli``, ``vsetvl`` with SEW 8, 16 and 32 and LMUL 1,
-  2, 4 and 8; any other ``vtype`` sets ``vill``;
+  2, 4 and 8, which set ``vl`` to min(AVL, VLMAX), with the current ``vl``
+  as AVL when ``rs1`` and ``rd`` are both ``x0``; any other ``vtype`` sets
+  ``vill``;
 * unit-stride, strided and indexed (ordered and unordered) loads and
-  stores with EEW 8, 16 and 32, and ``vlm.v``/``vsm.v``;
+  stores with EEW 8, 16 and 32, and ``vlm.v``/``vsm.v``; an access whose
+  EEW/SEW ratio gives an EMUL below 1 executes as RVV specifies;
 * ``vadd``, ``vsub``, ``vrsub``, ``vand``, ``vor``, ``vxor``, ``vsll``,
   ``vsrl``, ``vsra``, ``vmin``, ``vminu``, ``vmax``, ``vmaxu``,
   ``vmerge``, ``vmv.v.v``/``.v.x``/``.v.i``, in their ``.vv``, ``.vx``
@@ -930,8 +989,9 @@ are unmasked unless the row says otherwise.
      - Check in ``make test-vector``
    * - From the cycle the vector unit accepts an access, with no other
        memory access in the load-store unit, to its first request
-     - 8
-     - ``vlsu_first_request``
+     - 8, or 9 for a masked access, which reads ``v0`` in a cycle of its
+       own
+     - ``vlsu_first_request`` (unmasked)
    * - From the first to the last request of one access
      - one per batch, every lane with an active element requesting in
        every cycle
@@ -3148,10 +3208,10 @@ instruction within 8 cycles of the arrival.
 
 The Q-channel follows the AMBA low-power interface. When ``QREQn`` falls
 the cluster answers with ``QDENY`` at once if any core is awake or halted
-in debug, a core has a wake cause pending, the DMA has a queued
-descriptor, or ``POWER_REQ`` is set. A core in WFI or with a pending wait
-load counts as asleep, and so does a core that has not started and has its
-``FETCH_EN`` bit clear. A core that is out of its unit reset with its
+in debug, a core has a wake cause pending, the DMA has a descriptor
+queued or active, or ``POWER_REQ`` is set. A core in WFI or with a pending
+wait load counts as asleep, and so does a core that has not started and has
+its ``FETCH_EN`` bit clear. A core that is out of its unit reset with its
 ``FETCH_EN`` bit set but has not started yet counts as awake, because it is
 about to boot. Otherwise the cluster waits until
 the DMA, the network interface (both sides, both networks), every
