@@ -252,9 +252,10 @@ instead.
 
 ## Measured results
 
-All figures are from the large build unless a row says otherwise, at the
-clock target of 400 MHz (2500 ps) where timing is concerned. The targets are
-those of the specification.
+Every target binds both builds. Each row with a target gives the large
+build's figure and the small build's in parentheses, or says that one figure
+holds for both, at the clock target of 400 MHz (2500 ps) where timing is
+concerned. The targets are those of the specification.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
@@ -262,7 +263,7 @@ those of the specification.
 | Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 of release 1.0 and on seed 1 of this tree (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564) | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
-| `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 | `make test-vector` |
+| `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 (small build: checked by the same bench run, figures not recorded) | `make test-vector` |
 | `vmslt.vv` at LMUL 8 beside back-to-back `vdot4.vv` | none | 16 groups in 16 cycles (design review R-6) | `make test-vector` |
 | 16 `vadd.vv` or `vmul.vv` at LMUL 1, or two LMUL 8 `vle32.v`, beside an LMUL 8 `vexp.vx` at SEW 16 | loads lose nothing, ALU and multiply issue at least every other cycle (the register-file bank rules) | loads lose no cycle, `vadd.vv` and `vmul.vv` take 48 cycles instead of 32, the NLU stays back to back (both builds) | `make test-vector` |
 | A load behind a store to a disjoint range, no bank stalls | none | LMUL 8 pair 37 cycles, four LMUL 1 pairs 27 cycles (53 and 91 one instruction at a time, 37 and 41 with two in flight) | `make test-vector` |
@@ -276,47 +277,47 @@ those of the specification.
 | Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.8% of 279,299 flop bits with the floating-point units (small build: 94.0% of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5), on this tree and on release 1.0 | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
-| Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
-| GELU error over [-8, 8] | 0.03 absolute | 0.0240 (BF16 results of `vfgelu.v`: 0.0284) | `make test-nlu-accuracy` |
-| Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element; BF16 results of `vfexp.vx` and `vfrecmul.vx`: 2.2e-3) | `make test-nlu-accuracy` |
-| Inverse square root error | 2^-7 relative | 6.4e-5 (BF16 results of `vfrsqrt.v`: 3.9e-3, of `vfrsqrtmul.vx`: 3.9e-3) | `make test-nlu-accuracy` |
-| DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way) | `make test-dma` |
+| Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached (small build: checked by the same test, figures not recorded) | `make test-top` (`debug_busy`) |
+| GELU error over [-8, 8] | 0.03 absolute | 0.0240 (BF16 results of `vfgelu.v`: 0.0284), both builds, whose NLU is the same | `make test-nlu-accuracy` |
+| Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element; BF16 results of `vfexp.vx` and `vfrecmul.vx`: 2.2e-3), both builds | `make test-nlu-accuracy` |
+| Inverse square root error | 2^-7 relative | 6.4e-5 (BF16 results of `vfrsqrt.v`: 3.9e-3, of `vfrsqrtmul.vx`: 3.9e-3), both builds | `make test-nlu-accuracy` |
+| DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way; small build: not measured, the DMA bench has the large build's sizes) | `make test-dma` |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
-| `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed | `taskset -c 0,1 make ci JOBS=2` |
-| `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner | `make synth SYN_TOP=fm_dma` |
-| `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner | `make synth SYN_TOP=fm_router` |
-| `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner; release 1.0 RTL, before the decode of the floating-point instructions | `make synth SYN_TOP=fm_core` |
-| `fm_vector` before placement, hierarchy kept | no negative slack | 560,552 cells, worst +243.4 ps slow corner (the scoreboard), +1343.9 ps fast corner; the lanes +417.5 ps (release 1.0 RTL: 405,226 cells, +251.4 ps) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
-| `fm_vfpu` before placement (one lane's floating-point unit) | no negative slack | 24,920 cells, worst +576.2 ps slow corner, +1324.6 ps fast corner | `make synth SYN_TOP=fm_vfpu` |
-| `fm_vfadd` before placement (the pipelined FP32 adder) | no negative slack | 2,508 cells, worst +1276.0 ps slow corner, +1655.7 ps fast corner | `make synth SYN_TOP=fm_vfadd` |
-| `fm_nlu` before placement | no negative slack | 15,320 cells, worst +351.4 ps slow corner, +1214.5 ps fast corner | `make synth SYN_TOP=fm_nlu` |
-| `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner | `make synth SYN_TOP=fm_tcdm` |
-| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,103,480 cells and 134 macros, worst +127.4 ps slow corner (a core's fetch address), +1134.7 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units | `make synth SYN_TOP=fm_cluster` |
-| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +590.8 ps slow corner (from the debug module's register number into a cluster model), in the memory tile +642.7 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units | `make synth SYN_TOP=fm_top` |
-| `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ebp` |
-| `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_apb_regs` |
-| `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished) | `make pnr PNR_TOP=fm_router` |
-| `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand) | `make pnr PNR_TOP=fm_memtile` |
-| `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_ni` |
-| `fm_nlu` layout (part: the lane's NLU) | same | 14,546 cells, 1,834 um2, setup +91.8 / +1126.7 ps, hold +92.0 / +44.2 ps, no DRC violation, no hold buffer, with the floating-point path (release 1.0 RTL: 10,865 cells, setup +944.7 ps) | `make pnr PNR_TOP=fm_nlu` |
-| `fm_vfpu` layout (part: one lane's floating-point unit) | same | 23,819 cells, 3,221 um2, setup +222.4 / +1188.1 ps, hold +100.2 / +46.9 ps, no DRC violation, no hold buffer | `make pnr PNR_TOP=fm_vfpu` |
-| `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer (release 1.0 RTL, before the floating-point micro-ops) | `make pnr PNR_TOP=fm_vseq` |
-| `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin) | `make pnr PNR_TOP=fm_tcdm_bank` |
-| `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release) | `make pnr PNR_TOP=fm_dma` |
-| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39; release 1.0 RTL, before the decode of the floating-point instructions) | `make pnr PNR_TOP=fm_core` |
-| `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers | `make pnr PNR_TOP=fm_vlsu` |
-| `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer (release 1.0 RTL, without the floating-point unit and adder, which add about 27,000 cells before placement) | `make pnr PNR_TOP=fm_vlane` |
-| `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin) | `make pnr PNR_TOP=fm_icache` |
-| Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed | `make gls-top` |
-| Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells) | `make gls-reduced`, `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu` and `fm_vfpu` | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
-| Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed | `make formal` |
-| RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.5% of branch points in total, every unit at 97.0% or more and 94.6% or more (the floating-point unit and its adder 97.0% and 96.8%) (exclusions and figures in `doc/verification.rst`) | `make coverage` |
-| Test-plan cover points | every point hit | 233 of 233 checks met, with the floating-point unit's operand classes, ties and saturations | `make coverage` |
-| Mesh protocol model | no error | 1,727,776 states, no error | `make model` |
-| Shared-memory bank model | no error | 157,034 states, no error | `make model` |
+| `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed; one run covers both builds | `taskset -c 0,1 make ci JOBS=2` |
+| `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_dma` |
+| `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_router` |
+| `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_memtile` |
+| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner; release 1.0 RTL, before the decode of the floating-point instructions; small build: not measured | `make synth SYN_TOP=fm_core` |
+| `fm_vector` before placement, hierarchy kept | no negative slack | 560,552 cells, worst +243.4 ps slow corner (the scoreboard), +1343.9 ps fast corner; the lanes +417.5 ps (release 1.0 RTL: 405,226 cells, +251.4 ps; small build: not measured) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
+| `fm_vfpu` before placement (one lane's floating-point unit) | no negative slack | 24,920 cells, worst +576.2 ps slow corner, +1324.6 ps fast corner (the same unit in the small build) | `make synth SYN_TOP=fm_vfpu` |
+| `fm_vfadd` before placement (the pipelined FP32 adder) | no negative slack | 2,508 cells, worst +1276.0 ps slow corner, +1655.7 ps fast corner (the same unit in the small build) | `make synth SYN_TOP=fm_vfadd` |
+| `fm_nlu` before placement | no negative slack | 15,320 cells, worst +351.4 ps slow corner, +1214.5 ps fast corner (the same unit in the small build) | `make synth SYN_TOP=fm_nlu` |
+| `fm_tcdm` before placement | no negative slack | 126,015 cells and 128 macros, worst +258.3 ps slow corner, +914.8 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_tcdm` |
+| `fm_cluster` before placement, hierarchy kept | no negative slack | 2,103,480 cells and 134 macros, worst +127.4 ps slow corner (a core's fetch address), +1134.7 ps fast corner; from `i_rst_n` +1852.1 ps, from the reset registers +627.2 ps; worst unit the core, then the vector unit at +171.7 ps (the run before the registered lane requests and the reset registers: -195.8 ps, from a vector load-store port through the shared-memory arbitration into the DMA, and -179.8 ps from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units; small build: not measured | `make synth SYN_TOP=fm_cluster` |
+| `fm_top` before placement, each cluster as the timing model of its own `fm_cluster` run | no negative slack | 158,980 cells and 72 macros flat beside four cluster models of the run above, worst +590.8 ps slow corner (from the debug module's register number into a cluster model), in the memory tile +642.7 ps, from `i_rst_n` +1445.1 ps (through the output gates); +1308.1 ps fast corner (the run before the reset registers: -179.8 ps, the cluster's own path from `i_rst_n`); release 1.0 RTL, not yet run with the floating-point units; small build: not measured | `make synth SYN_TOP=fm_top` |
+| `fm_ebp` layout (event, barrier and power unit) | every net routed, no router DRC violation, no negative setup or hold slack at either corner | 4,871 cells, 696 um2, setup +760.6 / +1157.5 ps, hold +58.3 / +48.6 ps (slow / fast), no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_ebp` |
+| `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_apb_regs` |
+| `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished; small build: not measured) | `make pnr PNR_TOP=fm_router` |
+| `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand; small build: not measured) | `make pnr PNR_TOP=fm_memtile` |
+| `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_ni` |
+| `fm_nlu` layout (part: the lane's NLU) | same | 14,546 cells, 1,834 um2, setup +91.8 / +1126.7 ps, hold +92.0 / +44.2 ps, no DRC violation, no hold buffer, with the floating-point path (release 1.0 RTL: 10,865 cells, setup +944.7 ps; the same unit in the small build) | `make pnr PNR_TOP=fm_nlu` |
+| `fm_vfpu` layout (part: one lane's floating-point unit) | same | 23,819 cells, 3,221 um2, setup +222.4 / +1188.1 ps, hold +100.2 / +46.9 ps, no DRC violation, no hold buffer (the same unit in the small build) | `make pnr PNR_TOP=fm_vfpu` |
+| `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer (release 1.0 RTL, before the floating-point micro-ops; small build: not measured) | `make pnr PNR_TOP=fm_vseq` |
+| `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin; small build: not measured) | `make pnr PNR_TOP=fm_tcdm_bank` |
+| `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release; small build: not measured) | `make pnr PNR_TOP=fm_dma` |
+| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39; release 1.0 RTL, before the decode of the floating-point instructions; small build: not measured) | `make pnr PNR_TOP=fm_core` |
+| `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers (small build: not measured) | `make pnr PNR_TOP=fm_vlsu` |
+| `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer (release 1.0 RTL, without the floating-point unit and adder, which add about 27,000 cells before placement; the same unit in the small build) | `make pnr PNR_TOP=fm_vlane` |
+| `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin; small build: not measured) | `make pnr PNR_TOP=fm_icache` |
+| Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed; the large build's netlist has not run | `make gls-top` |
+| Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells), and neither has the whole large build | `make gls-reduced`, `make gls-reset` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu` and `fm_vfpu` (small build: not measured, apart from `fm_vlane`, `fm_nlu` and `fm_vfpu`, which are the same units in both builds) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed, one result for both builds | `make formal` |
+| RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.5% of branch points in total, every unit at 97.0% or more and 94.6% or more (the floating-point unit and its adder 97.0% and 96.8%) (exclusions and figures in `doc/verification.rst`), the runs of both builds merged | `make coverage` |
+| Test-plan cover points | every point hit | 233 of 233 checks met, with the floating-point unit's operand classes, ties and saturations, the runs of both builds merged | `make coverage` |
+| Mesh protocol model | no error | 1,727,776 states, no error, one result for both builds | `make model` |
+| Shared-memory bank model | no error | 157,034 states, no error, one result for both builds | `make model` |
 
 The synthesis rows read the RTL through the ASAP7 flow of `$FLOW_HOME` with
 the macros and the clock-gate cell, and time the unplaced netlist. Setup at
@@ -349,8 +350,11 @@ sparser and builds its clock trees from smaller buffers, the memory tile
 groups its macro clock pins by facing pair, and the memory tile, the
 instruction cache and the shared-memory bank repair hold to a 20 ps margin
 instead of 5 ps.
-The run fails on a missing or unparsable report. The port delays of the
-SDC count from the clock pin of one of the unit's own flops, so after clock
+The run fails on a missing or unparsable report. The SDC sets no clock
+uncertainty, drives every input with an ideal transition and puts no load
+on the outputs, so the setup and hold slacks of the synthesis and layout
+rows keep no margin for clock jitter or for the slew and load at the
+ports. The port delays of the SDC count from the clock pin of one of the unit's own flops, so after clock
 tree synthesis a neighbour in the same balanced tree launches and captures
 at the unit's own insertion delay. The sign-off report gives that delay,
 the range over every clock pin of the unit:
