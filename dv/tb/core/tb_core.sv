@@ -479,7 +479,8 @@ module tb_core;
           end
         end else begin
           // Blocking load or AMO outside the local shared memory
-          entry.due = (remote_latency != 0) ? cycle + remote_latency : cycle + 3 + $urandom_range(12);
+          entry.due = (remote_latency != 0) ? cycle + remote_latency :
+              cycle + 3 + $urandom_range(12);
           if (!mapped(address)) begin
             entry.err = 1'b1;
           end else begin
@@ -572,7 +573,7 @@ module tb_core;
       vq_ready <= 1'b0;
       vdone_valid <= 1'b0;
       vmem_retire <= 1'b0;
-      vector_accepted = 0;
+      vector_accepted  = 0;
       vector_busy_left = 0;
     end else begin
       if (vector_busy_left != 0) vector_busy_left--;
@@ -974,8 +975,9 @@ module tb_core;
       $display("tb_core: %0d traced stores without a commit", store_queue.size());
       errors++;
     end
-    $display("tb_core: blocking responses at an older vector write-back: parked %0d/%0d, arriving %0d/%0d",
-             parked_done, parked_entry, arrive_done, arrive_entry);
+    $display(
+        "tb_core: blocking responses at an older vector write-back: parked %0d/%0d, arriving %0d/%0d",
+        parked_done, parked_entry, arrive_done, arrive_entry);
     if (parked_done < min_parked_done || parked_entry < min_parked_entry ||
         arrive_done < min_arrive_done || arrive_entry < min_arrive_entry) begin
       $display("tb_core: fewer than the %0d/%0d parked and %0d/%0d arriving responses asked for",
