@@ -341,8 +341,9 @@ matches the digest taken when the model's run started.
 24 GiB machine whole (router, DMA, core, memory tile, instruction cache,
 event unit, network interface and host registers, `PNR_UNITS` in
 `mk/syn.mk`) and the vector unit and the shared memory by part (one lane,
-the lane's NLU, the sequencer, the load-store unit and one shared-memory
-bank with its crossbar slice, `PNR_PARTS`). The cluster, the debug module
+the lane's NLU, the lane's floating-point unit, the sequencer, the
+load-store unit and one shared-memory bank with its crossbar slice,
+`PNR_PARTS`). The cluster, the debug module
 and the top are not laid out. The memory tile has a fixed die and a macro
 placement script, and the others take their die from a 40% utilization.
 A few units have settings of their own in `mk/syn.mk`: the router places
@@ -465,8 +466,6 @@ which is empty.
   unit's clock, and the load-store unit is gated as a whole rather than per
   lane.
 - The shared-memory proofs keep three ports and two banks.
-- Mutant `M18` is waived as equivalent with a written reason but without a
-  proof.
 - `make ci` misses its aim of 30 minutes on two cores (53 min 08 s and 105
   CPU-minutes on this tree, 35 min 19 s on the release tree), although it
   is within the limit of 60 with 7 minutes to spare. The floating-point
