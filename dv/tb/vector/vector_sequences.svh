@@ -1012,7 +1012,7 @@ task automatic run_rates();
   for (int kind = 0; kind < 3; kind++) begin
     run_softmax(kind, cycles);
     $display("softmax row %0d: %0d cycles from first load to last store", kind, cycles);
-    if (LANES == 4) check(cycles <= 256, $sformatf("softmax within 256 cycles (%0d)", cycles));
+    check_named(cycles <= 256, "softmax_target", $sformatf("softmax within 256 cycles (%0d)", cycles));
   end
   stall_percent = 20;
   ni_stall_percent = 30;
