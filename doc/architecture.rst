@@ -2239,7 +2239,9 @@ Links
 
 The network interface and the memory tile connect to their router through two
 link halves that follow the router's link rules. ``fm_link_rx`` has one
-four-flit FIFO per VC and returns a credit on every pop. ``fm_link_tx`` keeps
+four-flit FIFO per VC and returns a credit on every pop. In the NI each entry
+of these FIFOs is written through its own ``fm_clock_gate`` (``fm_gated_fifo``),
+see Clock gating. The memory tile keeps plain FIFOs. ``fm_link_tx`` keeps
 a credit counter per VC and picks one VC per cycle in round-robin order. Each
 VC source must present whole packets in order. Flits of different VCs may
 interleave.
@@ -2729,6 +2731,21 @@ reset registers stay on ``i_clk``, and so does the router outside
 the cluster, which keeps its own gates and keeps returning credits while
 it is owed any (DR-6).
 
+The NI's payload storage is the exception. Its four receive FIFOs and the
+serving side's port request queues, answer queues and operation list are
+``fm_gated_fifo`` instances, in which every entry sits behind a gate of its
+own whose enable is the push into that entry. The pointers, counts, credit
+counters and every state machine of the NI stay on ``i_clk``, so a flit or
+a credit that arrives in any cycle is seen exactly as before. A flit is
+written in the cycle it arrives, through the gate that its own valid opens
+in that cycle, and an entry that holds a flit keeps it without a clock
+until it is popped. Nothing is reset in these entries, so reset needs no
+forced enable. The entries also keep their write enable behind the gate.
+With ``i_test_en`` high every entry gate is open and the queues still keep
+their order, unlike the router buffers. ``p_entry_written`` and
+``p_entry_held`` check that a push lands in its entry and that an entry
+changes only when it is written.
+
 A unit's enable is its own "work present" term ORed with "a request is waiting
 at its input". The first comes from the unit's busy output (plus, for a core,
 its data-port router and anything it offers). The second is combinational from
@@ -2839,12 +2856,11 @@ waiting core issues again two cycles after the last arrival. The last
 arriver itself issues after its own wait load, five cycles after its
 arrival on both builds (``barrier_release`` in ``make test-top``).
 
-With every core of a large-build cluster waiting at a barrier, 97.2% of the
-cluster's 222,451 flop bits were gated in the last run (``gating_barrier``).
-The remaining 6,246 bits are the NI, the EBP, ``fm_power`` and the reset
-registers. The small build reached 92.9% of 85,203, because its always-on part
-is almost as large while its vector units are half the size, and the test only
-reports that figure. The gates inside the vector units sit
+With every core of a large-build cluster waiting at a barrier, 99.69% of the
+cluster's 278,305 flop bits were gated in the last run (``gating_barrier``),
+and 99.33% of 99,711 on the small build. The remaining 852 and 664 bits are
+the NI's pointers, credit counters, state machines and output register, the
+EBP, ``fm_power`` and the reset registers. The gates inside the vector units sit
 below the vector unit's own gate, which is shut at a barrier, so they leave
 this figure as it is. They gate a running vector unit's idle pipes and
 unwritten banks instead. WFI, a halted hart and a core that has not started

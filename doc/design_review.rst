@@ -163,7 +163,7 @@ list in the README repeats every row that is not yet covered.
      - Each counter is clocked by its own unit's enable.
      - Gating measurement in ``make test`` (top ``gating_barrier``);
        ``make test-ebp`` (each counter against its own random enable)
-     - passes: ``make test-ebp``, and top ``gating_barrier`` with 97.2% of the large cluster's flop bits gated (small build 92.9%, reported only).
+     - passes: ``make test-ebp``, and top ``gating_barrier`` with 99.69% of the large cluster's flop bits gated and 99.33% of the small cluster's, with every entry of the NI's buffers on its own gate.
    * - DR-14
      - Reloading B for every dot product caps the GEMM at 67%.
      - minor

@@ -579,6 +579,7 @@ module fm_cluster
       .i_clk             (i_clk),
       .i_rst_n           (ni_rst_n_r),
       .i_cluster_rst_n   (ni_cluster_rst_n_r),
+      .i_test_en         (i_test_en),
       .i_x               (i_x),
       .i_y               (i_y),
       .i_flit            (i_flit),

@@ -12,6 +12,7 @@ module fm_ni
     input logic i_clk,
     input logic i_rst_n,
     input logic i_cluster_rst_n,
+    input logic i_test_en,
 
     input logic [1:0] i_x,
     input logic [1:0] i_y,
@@ -83,17 +84,21 @@ module fm_ni
   localparam int RSP_BULK = 2 * VNET_RSP + VC_BULK;
   localparam int RSP_WORD = 2 * VNET_RSP + VC_WORD;
 
+  // The receive buffers gate each entry, because 16 flits of payload would
+  // otherwise be clocked in every cycle of an idle cluster
   fm_link_rx #(
-      .VC_DEPTH(VC_DEPTH)
+      .VC_DEPTH   (VC_DEPTH),
+      .ENTRY_GATES(1'b1)
   ) u_rx (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flit  (i_flit),
-      .o_credit(o_credit),
-      .o_valid (rx_valid),
-      .o_flit  (rx_flit),
-      .i_pop   (rx_pop),
-      .o_busy  (rx_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_flit   (i_flit),
+      .o_credit (o_credit),
+      .o_valid  (rx_valid),
+      .o_flit   (rx_flit),
+      .i_pop    (rx_pop),
+      .o_busy   (rx_busy)
   );
 
   fm_link_tx #(
@@ -164,6 +169,7 @@ module fm_ni
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cluster_rst_n (i_cluster_rst_n),
+      .i_test_en       (i_test_en),
       .i_x             (i_x),
       .i_y             (i_y),
       .i_word_valid    (rx_valid[REQ_WORD]),

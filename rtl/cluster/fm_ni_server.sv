@@ -16,6 +16,7 @@ module fm_ni_server
     input logic i_clk,
     input logic i_rst_n,
     input logic i_cluster_rst_n,
+    input logic i_test_en,
 
     input logic [1:0] i_x,
     input logic [1:0] i_y,
@@ -108,20 +109,21 @@ module fm_ni_server
   tcdm_rsp_t [3:0] answer_head;
 
   for (genvar p = 0; p < 4; p++) begin : g_port
-    fm_fifo #(
+    fm_gated_fifo #(
         .T    (tcdm_req_t),
         .DEPTH(PORT_DEPTH)
     ) u_request_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(port_push[p]),
-        .o_ready(port_room[p]),
-        .i_data (port_push_req[p]),
-        .o_valid(port_valid[p]),
-        .i_ready(port_pop[p]),
-        .o_data (port_req[p]),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_valid  (port_push[p]),
+        .o_ready  (port_room[p]),
+        .i_data   (port_push_req[p]),
+        .o_valid  (port_valid[p]),
+        .i_ready  (port_pop[p]),
+        .o_data   (port_req[p]),
         /* verilator lint_off PINCONNECTEMPTY */
-        .o_count()
+        .o_count  ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
@@ -149,20 +151,21 @@ module fm_ni_server
     assign answer_push[p] = pipe2_valid_r[p];
     assign answer[p] = (pipe2_cut_r[p] || !running) ? '{rdata: '0, err: 1'b1} : i_tcdm_rsp[p];
 
-    fm_fifo #(
+    fm_gated_fifo #(
         .T    (tcdm_rsp_t),
         .DEPTH(PORT_DEPTH)
     ) u_answer_queue (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(answer_push[p]),
-        .o_ready(answer_room[p]),
-        .i_data (answer[p]),
-        .o_valid(answer_valid[p]),
-        .i_ready(port_release[p]),
-        .o_data (answer_head[p]),
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_test_en(i_test_en),
+        .i_valid  (answer_push[p]),
+        .o_ready  (answer_room[p]),
+        .i_data   (answer[p]),
+        .o_valid  (answer_valid[p]),
+        .i_ready  (port_release[p]),
+        .o_data   (answer_head[p]),
         /* verilator lint_off PINCONNECTEMPTY */
-        .o_count()
+        .o_count  ()
         /* verilator lint_on PINCONNECTEMPTY */
     );
 
@@ -184,19 +187,20 @@ module fm_ni_server
   logic op_queue_room;
   logic [OP_COUNT_W-1:0] op_count;
 
-  fm_fifo #(
+  fm_gated_fifo #(
       .T    (op_t),
       .DEPTH(OP_DEPTH)
   ) u_operations (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(op_push),
-      .o_ready(op_queue_room),
-      .i_data (op_in),
-      .o_valid(op_valid),
-      .i_ready(op_pop),
-      .o_data (op),
-      .o_count(op_count)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(i_test_en),
+      .i_valid  (op_push),
+      .o_ready  (op_queue_room),
+      .i_data   (op_in),
+      .o_valid  (op_valid),
+      .i_ready  (op_pop),
+      .o_data   (op),
+      .o_count  (op_count)
   );
 
   // Front end

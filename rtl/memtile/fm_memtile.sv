@@ -123,14 +123,15 @@ module fm_memtile
   fm_link_rx #(
       .VC_DEPTH(VC_DEPTH)
   ) u_rx (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_flit  (i_flit),
-      .o_credit(o_credit),
-      .o_valid (rx_valid),
-      .o_flit  (rx_flit),
-      .i_pop   (rx_pop),
-      .o_busy  (rx_busy)
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_test_en(1'b0),
+      .i_flit   (i_flit),
+      .o_credit (o_credit),
+      .o_valid  (rx_valid),
+      .o_flit   (rx_flit),
+      .i_pop    (rx_pop),
+      .o_busy   (rx_busy)
   );
 
   fm_link_tx #(

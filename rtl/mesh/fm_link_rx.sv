@@ -2,10 +2,15 @@
 module fm_link_rx
   import fm_pkg::*;
 #(
-    parameter int VC_DEPTH = 4
+    parameter int VC_DEPTH = 4,
+    parameter bit ENTRY_GATES = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    // Only the entry gates read the test enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic i_test_en,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input  flit_t   i_flit,
     output credit_t o_credit,
@@ -27,20 +32,39 @@ module fm_link_rx
   for (genvar v = 0; v < NUM_VCS; v++) begin : g_vc
     assign push[v] = i_flit.valid && (vc_index(i_flit.vnet, i_flit.vc) == v);
 
-    fm_fifo #(
-        .T    (flit_t),
-        .DEPTH(VC_DEPTH)
-    ) u_buffer (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_valid(push[v]),
-        .o_ready(room[v]),
-        .i_data (i_flit),
-        .o_valid(o_valid[v]),
-        .i_ready(i_pop[v]),
-        .o_data (o_flit[v]),
-        .o_count(count[v])
-    );
+    // Payload storage on per-entry clock gates, or on the link clock
+    if (ENTRY_GATES) begin : g_gated
+      fm_gated_fifo #(
+          .T    (flit_t),
+          .DEPTH(VC_DEPTH)
+      ) u_buffer (
+          .i_clk    (i_clk),
+          .i_rst_n  (i_rst_n),
+          .i_test_en(i_test_en),
+          .i_valid  (push[v]),
+          .o_ready  (room[v]),
+          .i_data   (i_flit),
+          .o_valid  (o_valid[v]),
+          .i_ready  (i_pop[v]),
+          .o_data   (o_flit[v]),
+          .o_count  (count[v])
+      );
+    end else begin : g_plain
+      fm_fifo #(
+          .T    (flit_t),
+          .DEPTH(VC_DEPTH)
+      ) u_buffer (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(push[v]),
+          .o_ready(room[v]),
+          .i_data (i_flit),
+          .o_valid(o_valid[v]),
+          .i_ready(i_pop[v]),
+          .o_data (o_flit[v]),
+          .o_count(count[v])
+      );
+    end
   end
 
   always_ff @(posedge i_clk) begin

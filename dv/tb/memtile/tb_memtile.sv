@@ -247,6 +247,7 @@ module tb_memtile;
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_cluster_rst_n   (cluster_rst_n),
+      .i_test_en         (1'b0),
       .i_x               (2'd0),
       .i_y               (2'd0),
       .i_flit            (router_out[PORT_LOCAL]),

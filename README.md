@@ -273,7 +273,7 @@ those of the specification.
 | 64x64x64 BF16 GEMM, same | none | 7.53 MAC per cycle per core, 94.1% of the BF16 peak of 8 (small build: 94.7%) | `make test-top` (`fp_gemm16`) |
 | Softmax of a 256-element FP32 row and of a BF16 row, first load to last store, every core of cluster 0 at once on warm code | reported in cycles | FP32 528 to 529 cycles, BF16 769 (small build: 904 and 1,293) | `make test-top` (`fp_softmax`) |
 | LayerNorm of a 256-element FP32 row, same | reported in cycles | 668 to 670 cycles (small build: 1,091 to 1,093) | `make test-top` (`fp_layernorm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 97.8% of 279,299 flop bits with the floating-point units (small build: 94.0% of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 99.69% of 278,305 flop bits with the NI's buffer entries gated (small build: 99.33% of 99,711; before those gates 97.8% of 279,299 and 94.0% of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5), on this tree and on release 1.0 | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached | `make test-top` (`debug_busy`) |
