@@ -42,7 +42,11 @@ stops at the end of that cycle with the first message as its result.
        until ready, ``bready`` and ``rready`` high, at most 16 reads and 16
        writes outstanding with an ID each, no valid during reset, and the
        bridge's hold rule (no request that overlaps an outstanding write,
-       no write that overlaps an outstanding read).
+       no write that overlaps an outstanding read). A test can instead
+       have every burst answered a fixed latency after its address
+       handshake (AR, or AW and at least one cycle after the last W beat),
+       in the order of the address handshakes, with each burst's beats back
+       to back and every ready high.
    * - APB host
      - Reads and writes with PSLVERR returned to the test. A transfer
        without PREADY for 64 cycles fails. During a reset it can hold a

@@ -31,6 +31,10 @@ void AxiSettings::randomize(Random &random) {
 }
 
 std::string AxiSettings::describe() const {
+  if (in_order) {
+    return format("latency %u-%u from the address, in order, stall aw %.1f w %.1f ar %.1f, gap b %.1f r %.1f",
+                  latency_min, latency_max, aw_stall, w_stall, ar_stall, b_gap, r_gap);
+  }
   return format("latency %u-%u, stall aw %.1f w %.1f ar %.1f, gap b %.1f r %.1f, %s read data", latency_min,
                 latency_max, aw_stall, w_stall, ar_stall, b_gap, r_gap, interleave ? "interleaved" : "whole-burst");
 }
@@ -224,6 +228,7 @@ void AxiDram::accept_write_address(const Address &request) {
     if (other->id == request.id) env_.error(format("AW ID %u reused while its write is outstanding", request.id));
   }
   Burst burst = new_burst(request);
+  burst.address_cycle = env_.cycle;
   if (overlaps(burst, outstanding_writes())) {
     env_.error(format("write at 0x%08x overlaps an outstanding write", burst.address));
   }
@@ -255,7 +260,8 @@ void AxiDram::accept_write_data(const Data &beat) {
   Burst &burst = write_data_.front();
   apply_write_beat(burst, beat);
   if (++burst.beat == burst.beats) {
-    burst.ready_at = env_.cycle + latency(burst);
+    burst.ready_at = settings.in_order ? std::max(burst.address_cycle + latency(burst), env_.cycle + 1)
+                                       : env_.cycle + latency(burst);
     write_responses_.push_back(burst);
     write_data_.pop_front();
   }
@@ -351,6 +357,23 @@ void AxiDram::finish_read_beat() {
 
 void AxiDram::pick_write_response() {
   if (bvalid_ || hold_writes || env_.random.chance(settings.b_gap)) return;
+  if (settings.in_order) {
+    const Burst *oldest = nullptr;
+    for (const Burst *other : outstanding_writes()) {
+      if (!oldest || other->serial < oldest->serial) oldest = other;
+    }
+    const auto found = std::find_if(write_responses_.begin(), write_responses_.end(),
+                                    [oldest](const Burst &burst) { return &burst == oldest; });
+    if (found == write_responses_.end() || found->ready_at > env_.cycle ||
+        (hold_okay_writes && found->resp == kAxiOkay)) {
+      return;
+    }
+    bvalid_ = true;
+    b_serial_ = found->serial;
+    bid_ = found->id;
+    bresp_ = found->resp;
+    return;
+  }
   std::vector<const Burst *> ready;
   for (const Burst &burst : write_responses_) {
     if (burst.ready_at > env_.cycle || (hold_okay_writes && burst.resp == kAxiOkay)) continue;
@@ -370,7 +393,12 @@ void AxiDram::pick_write_response() {
 void AxiDram::pick_read_beat() {
   if (rvalid_ || env_.random.chance(settings.r_gap)) return;
   const Burst *chosen = nullptr;
-  if (r_active_ && !settings.interleave) {
+  if (settings.in_order) {
+    for (const Burst &burst : reads_) {
+      if (!chosen || burst.serial < chosen->serial) chosen = &burst;
+    }
+    if (!chosen || (chosen->beat == 0 && chosen->ready_at > env_.cycle)) return;
+  } else if (r_active_ && !settings.interleave) {
     for (const Burst &burst : reads_) {
       if (burst.serial == r_active_serial_) chosen = &burst;
     }

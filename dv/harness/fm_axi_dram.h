@@ -26,6 +26,9 @@ struct AxiSettings {
   double b_gap = 0.0;
   double r_gap = 0.0;
   bool interleave = true;
+  // Responses leave in the order of their address handshakes, each burst's
+  // beats back to back, and a write's latency counts from its AW
+  bool in_order = false;
 
   void randomize(Random &random);
   std::string describe() const;
@@ -128,6 +131,7 @@ class AxiDram : public Agent {
     AxiResp resp = kAxiOkay;
     uint64_t serial = 0;
     uint64_t ready_at = 0;
+    uint64_t address_cycle = 0;
     unsigned beat = 0;
     size_t log_index = 0;
 

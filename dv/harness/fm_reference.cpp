@@ -144,6 +144,7 @@ void Reference::commit(const CommitRecord &record) {
     env_.error(format("commit trace from hart %u, which the build does not have", record.hart));
     return;
   }
+  if (on_commit) on_commit(record);
   pending_[record.hart].push_back(record);
 }
 

@@ -4,6 +4,7 @@
 
 #include <array>
 #include <deque>
+#include <functional>
 #include <map>
 #include <vector>
 
@@ -69,6 +70,8 @@ class Reference {
   void finish();
   void enable_lockstep();
   bool lockstep() const { return lockstep_; }
+  // Sees every commit the RTL reports in lockstep, before it is checked
+  std::function<void(const CommitRecord &)> on_commit;
   uint64_t commits_checked() const { return commits_checked_; }
   uint64_t stores_checked() const { return stores_checked_; }
   uint64_t traced_commits() const { return traced_commits_; }
