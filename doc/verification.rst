@@ -531,6 +531,22 @@ prints one result line, for example
        reference. These are the figures of Interface specification, Vector
        memory timing.
      -
+   * - ``vector_wait_load``
+     - both
+     - Hart 0 alone makes a blocking ``lw`` issue while an older vector
+       instruction waits in write-back, in two ways. A ``vle32.v``,
+       ``vse32.v``, ``vlse32.v`` or ``vsse32.v``, unmasked or masked, to
+       the local shared memory at LMUL 1 to 8 starts from a nonzero
+       ``vstart`` (12 elements before the end, and at least 3), so it runs
+       serially, as does a ``vlse8.v`` at SEW 32 and LMUL 2 from
+       ``vstart`` 3, and the load follows it directly or two instructions
+       later. Or three to eight ``vmul.vv`` at SEW 32 and LMUL 1 to 8 fill
+       the issue queue, a ``vadd.vv`` waits for an entry, and the load
+       follows zero to three instructions after it. Each of the 146 cases
+       runs with the load from L2, from cluster 1's shared memory and from
+       DRAM (answered after 2 cycles), in lockstep. A hart that commits
+       nothing for 3000 cycles fails the test, which then names the case.
+     -
    * - ``vector_chain``
      - both
      - On the same cores, every ordered pair of the ALU, multiply, NLU and
@@ -2443,6 +2459,12 @@ in the Tests section or the paragraph after the table says otherwise.
    * - Local load and store timing
      - ``load_use``
      - 5 and 6 cycles per chained load, one independent load per cycle
+     -
+   * - Blocking loads from L2, DRAM and remote shared memory
+     - ``ordering``, ``mesh_traffic``, ``vector_wait_load``
+     - Loads that return the last store's data, and loads whose response
+       arrives while an older serial vector access or a vector instruction
+       waiting for the issue queue holds write-back, none of which may hang
      -
    * - ``vsetvli``, ``vsetivli``, ``vsetvl``, ``vill``
      - ``vector_ops``, ``random_N``

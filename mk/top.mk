@@ -28,7 +28,7 @@ TOP_TESTS_DEBUG := debug_run_control debug_registers debug_busy debug_step debug
 	counters_abstract counters_wrap
 TOP_TESTS_GATING := gating_barrier barrier_release gating_test_enable
 TOP_TESTS_VECTOR := vector_ops vector_memory vector_chain
-TOP_TESTS_VLSU := fence_vector_store vlsu_timing
+TOP_TESTS_VLSU := fence_vector_store vlsu_timing vector_wait_load
 TOP_TESTS_START := boot_address serial_store
 TOP_TESTS_RESET := reset_skew reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset
 TOP_TESTS_LOAD := load_use
@@ -52,8 +52,9 @@ TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_sm
 # Tests of logic that each cluster, core or hart has once and that the small
 # build exercises exactly as the large one does: power and Q-channel control
 # of one cluster, run control, abstract commands and counters of one hart,
-# the block reset, the serial store path, one cluster's host interrupt and
-# the test enable, which opens each clock gate alike. make test runs them on
+# the block reset, the serial store path, blocking loads behind a vector
+# instruction in write-back, one cluster's host interrupt and the test
+# enable, which opens each clock gate alike. make test runs them on
 # the small build only, and make test-top-release adds their large-build runs. The
 # random programs exercise one hart at a time, so make test runs them on the
 # small build, and make test-top-release on the large one too. Every other
@@ -63,7 +64,7 @@ TOP_TESTS_SAME_PER_CLUSTER := qchannel_stop qchannel_deny_event qchannel_deny_er
 	qchannel_fetch_enable qchannel_vector power_barrier power_barrier_activity wfi_doorbell wfi_interrupt \
 	wfi_bus_error power_store_error debug_run_control debug_registers debug_step debug_sba debug_barrier_halt \
 	debug_vector_halt debug_ndmreset debug_stopped_cluster debug_qchannel_halted counters_software \
-	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store \
+	counters_vector_stall counters_gated counters_abstract block_reset serial_store fence_vector_store vector_wait_load \
 	qchannel_barrier_dma reset_qchannel_boot reset_qchannel_ndmreset reset_qchannel_exit reset_qchannel_in_ndmreset \
 	qchannel_drain_limit irq_set_clear counters_wrap gating_test_enable $(TOP_TESTS_RULES) \
 	fp_gelu fp_convert fp_rules fp_nlu_corners fp_interrupt fp_debug_halt
@@ -104,7 +105,7 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_MESH_PROGRAM
 TOP_PROGRAMS += $(SW_BUILD)/top/gating.elf
 TOP_VECTOR_PROGRAMS := vector_ops vector_chain
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_VECTOR_PROGRAMS)))
-TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,fence_vector_store.elf vlsu_timing.elf)
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,fence_vector_store.elf vlsu_timing.elf vector_wait_load.elf)
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_TESTS_RULES)))

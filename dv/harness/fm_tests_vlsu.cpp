@@ -2,6 +2,9 @@
 #include "fm_test_util.h"
 
 #include <algorithm>
+#include <array>
+#include <iterator>
+#include <memory>
 
 namespace fmh {
 
@@ -244,9 +247,88 @@ std::string test_vlsu_timing(Sim &sim, const Options &options) {
                 run.mode().c_str());
 }
 
+// Blocking loads from L2, another cluster's shared memory and DRAM whose
+// response can arrive while an older vector instruction still waits in
+// write-back. The program's registers name the case, so that a hart that
+// stops committing is reported with the case it stopped in.
+constexpr unsigned kWaitDramLatency = 2;
+constexpr uint64_t kWaitHangCycles = 3000;
+constexpr unsigned kWaitPassRegister = 26;
+constexpr unsigned kWaitCaseRegister = 27;
+constexpr unsigned kWaitVtypeRegister = 23;
+constexpr unsigned kWaitCountRegister = 22;
+
+struct WaitProgress {
+  uint64_t cycle = 0;
+  uint32_t pc = 0;
+  uint32_t insn = 0;
+  std::array<uint32_t, 32> registers{};
+};
+
+std::string case_at(const Program &program, uint32_t pc) {
+  std::string name = "outside the cases";
+  uint32_t nearest = 0;
+  for (const auto &[symbol, address] : program.image.symbols) {
+    if (symbol.compare(0, 5, "case_") == 0 && address <= pc && address >= nearest) {
+      nearest = address;
+      name = format("%s+0x%x", symbol.c_str(), pc - address);
+    }
+  }
+  return name;
+}
+
+std::string test_vector_wait_load(Sim &sim, const Options &options) {
+  if (!Reference::trace_available()) throw TestFailure("this test needs the lockstep trace (TOP_TRACE=1)");
+  sim.dram.settings = AxiSettings{};
+  sim.dram.settings.latency_min = kWaitDramLatency;
+  sim.dram.settings.latency_max = kWaitDramLatency;
+  sim.budget = 250000;
+  sim.reset();
+  ProgramRun run(sim, program_path(options, "top/vector_wait_load"));
+
+  auto progress = std::make_shared<WaitProgress>();
+  progress->cycle = sim.env.cycle;
+  sim.reference.on_commit = [progress](const CommitRecord &record) {
+    if (record.hart != 0) return;
+    progress->cycle = record.cycle;
+    progress->pc = record.pc;
+    progress->insn = record.insn;
+    if (!record.trap && record.rd_we && record.rd != 0) progress->registers[record.rd] = record.rd_value;
+  };
+  run.boot(1);
+
+  static const char *const kTargets[] = {"L2", "cluster 1 shared memory", "DRAM"};
+  sim.wait(
+      [&] {
+        if (sim.env.cycle - progress->cycle > kWaitHangCycles) {
+          const std::string name = case_at(run.program, progress->pc);
+          const uint32_t pass = progress->registers[kWaitPassRegister];
+          std::string detail = format("load target %s", pass < std::size(kTargets) ? kTargets[pass] : "none");
+          if (name.compare(0, 12, "case_serial_") == 0 && name.find("vlse8") == std::string::npos) {
+            detail += format(", vtype 0x%02x", progress->registers[kWaitVtypeRegister]);
+          } else if (name.compare(0, 11, "case_queue_") == 0) {
+            detail += format(", vtype 0x%02x, %u multiplies", progress->registers[kWaitVtypeRegister],
+                             progress->registers[kWaitCountRegister]);
+          }
+          throw TestFailure(format("hart 0 committed nothing after cycle %llu, last pc 0x%08x insn 0x%08x (%s), "
+                                   "case %u, %s",
+                                   static_cast<unsigned long long>(progress->cycle), progress->pc, progress->insn,
+                                   name.c_str(), progress->registers[kWaitCaseRegister], detail.c_str()));
+        }
+        return sim.dram.mailbox_written();
+      },
+      200000, "the test mailbox write");
+  sim.reference.on_commit = nullptr;
+  run.finish_passed(1);
+  run.compare("wait_result", "wait_result_end");
+  return format("cycles=%llu cases=%u compare=%s", static_cast<unsigned long long>(sim.env.cycle),
+                sim.dram.read32(run.program.symbol("wait_result") + 4), run.mode().c_str());
+}
+
 const RegisterTests registered({
     {"fence_vector_store", false, test_fence_vector_store},
     {"vlsu_timing", false, test_vlsu_timing},
+    {"vector_wait_load", false, test_vector_wait_load},
 });
 
 }  // namespace
