@@ -441,6 +441,23 @@ prints one result line, for example
        and 16 of both in one cycle. Every byte written to DRAM must equal
        its source and the reference.
      -
+   * - ``dma_port_rate``
+     - both
+     - Core 0 of cluster 0 copies 32 KiB (12 KiB on the small build) from
+       DRAM to its shared memory and back to DRAM, one descriptor each
+       way, while the DRAM model answers every burst 200 cycles after its
+       address handshake, in order and with every ready high. At the ports
+       the harness takes the copy's bursts from the first AR to the last R
+       beat and from the first AW to the last B. Every burst waits once for
+       the latency, so the figure held against the full rate of 16 bytes
+       per cycle is the bytes over that window less 199 cycles, which a
+       port at full rate fills exactly. The result line also gives the
+       bytes over the whole window, the number of bursts, the mean distance
+       between their address handshakes, the most reads and writes in
+       flight, and the same figures of a second pass at a latency of one
+       cycle, which are reported only. Both copies must equal the source
+       and the reference.
+     -
    * - ``mesh_vector``
      - both
      - Every core of every cluster stores a vector into the next cluster's
@@ -1668,8 +1685,8 @@ Results
 
 The last full run was ``.ci/run`` on a clean checkout, with seed 1 and six
 job slots. It ended with ``ci: 5951387 passed, 6 failed``, and the top-level
-suite with ``top: 104 passed, 5 failed``. Those five are the tests listed in
-``dv/tests/known_failures.txt``, each with its reason. The sixth failure was
+suite with ``top: 104 passed, 5 failed``. Those five were the tests then listed
+in ``dv/tests/known_failures.txt``, each with its reason. The sixth failure was
 ``test-gating-table``, because the gating table had been generated before
 the last changes to the cluster RTL. The table was then regenerated with
 ``make gating-bits``, and ``test-gating-table`` and ``gating_barrier`` were
@@ -2678,6 +2695,10 @@ in the Tests section or the paragraph after the table says otherwise.
        responses out of order and interleaved. Bursts of every length,
        reads held for thousands of cycles, and 16 reads and 16 writes in
        flight at once with more wanted
+     -
+   * - DMA rate at the AXI port
+     - ``dma_port_rate``
+     - 16 bytes per cycle each way with a 200-cycle DRAM latency
      -
    * - AXI ordering and errors
      - ``ordering``, ``mesh_order``, ``random_errors_N``, ``dma_queue``

@@ -36,6 +36,7 @@ TOP_TESTS_RULES := register_rules access_map icache_code pmp_user barrier_rules 
 TOP_TESTS_FP := fp_gemm8 fp_gemm16 fp_softmax fp_layernorm fp_gelu fp_convert fp_chain fp_rules fp_interrupt \
 	fp_debug_halt fp_reduce fp_nlu_convert fp_nlu_corners fp_rate
 TOP_TESTS_FP_LARGE := fp_gemm8_target
+TOP_TESTS_RATE := dma_port_rate
 
 TOP_TESTS_COMMON := $(TOP_TESTS_BASE) $(TOP_TESTS_KERNELS) $(TOP_TESTS_POWER) $(TOP_TESTS_MESH) $(TOP_TESTS_DEBUG)
 TOP_TESTS_COMMON += $(TOP_TESTS_GATING)
@@ -46,6 +47,7 @@ TOP_TESTS_COMMON += $(TOP_TESTS_RESET)
 TOP_TESTS_COMMON += $(TOP_TESTS_LOAD)
 TOP_TESTS_COMMON += $(TOP_TESTS_RULES)
 TOP_TESTS_COMMON += $(TOP_TESTS_FP)
+TOP_TESTS_COMMON += $(TOP_TESTS_RATE)
 TOP_TESTS_small := $(TOP_TESTS_COMMON) $(addprefix random_,$(TOP_RANDOM_SEEDS_small)) \
 	$(addprefix random_errors_,$(TOP_ERROR_SEEDS_small))
 
@@ -109,7 +111,8 @@ TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,fence_vector_store.elf vlsu_timing.
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,boot_address.elf serial_store.elf)
 TOP_PROGRAMS += $(SW_BUILD)/top/load_use.elf
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_TESTS_RULES)))
-TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf axi_outstanding.elf)
+TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,dma_random.elf qchannel_clusters.elf barrier_dma_align.elf axi_outstanding.elf \
+	dma_port_rate.elf)
 TOP_FP_PROGRAMS := fp_gemm8 fp_gemm16 fp_softmax fp_layernorm fp_gelu fp_convert fp_chain fp_rules fp_stream fp_reduce \
 	fp_nlu_convert fp_nlu_corners fp_rate
 TOP_PROGRAMS += $(addprefix $(SW_BUILD)/top/,$(addsuffix .elf,$(TOP_FP_PROGRAMS)))
