@@ -210,10 +210,10 @@ prints one result line, for example
        or one maximum with the other 255 elements 5 to 7 below it.
      - DR-4
    * - ``softmax_target``
-     - large
+     - both
      - The random rows again, failing when the second row of core 0
        alone, or the second row of any core while all of them run, takes
-       more than 256 cycles.
+       more than 256 cycles. Both builds are held to the bound.
      - DR-12
    * - ``gemm``
      - both
@@ -822,6 +822,15 @@ prints one result line, for example
        and fell 3 cycles after a clear began, so the clears fell 4 cycles
        before to 9 cycles after the set.
      -
+   * - ``gating_barrier``
+     - both
+     - Every core of cluster 0 sleeps at barrier 0 with the DMA idle. Over
+       2000 cycles the harness adds up in each cycle the flop bits behind
+       every clock gate of the cluster that did not rise, weighted by the
+       table of ``make gating-bits``, and fails when the mean is below 95%
+       of the cluster's flop bits, on either build. A doorbell then lets
+       the last core arrive, and the program must end.
+     -
    * - ``gating_test_enable``
      - both
      - The program of ``gating_barrier`` with every core of cluster 0 asleep
@@ -1022,7 +1031,7 @@ as ``cold``. The result line gives the figure of core 0 alone
 (``cycles``), then those of every core together (``together``) and how
 many cycles apart their second rows started. On the small build a row does
 not fit in the register file, so the program takes it in strips of VLMAX
-elements, and the figures are reported only.
+elements. ``softmax_target`` holds both builds to 256 cycles.
 
 The GEMM computes C = A x B with A, B and C 64x64 INT8 matrices. Core 0
 brings A and B into shared memory with two DMA descriptors. While they
@@ -2550,8 +2559,8 @@ in the Tests section or the paragraph after the table says otherwise.
        specification, checked against the table itself
      -
    * - Softmax and GEMM targets
-     - ``softmax_target``, ``gemm_target`` (large build)
-     - 256 cycles per row, 75% of peak MACs
+     - ``softmax_target`` (both builds), ``gemm_target`` (large build)
+     - 256 cycles per row on both builds, 75% of peak MACs
      -
    * - Floating-point arithmetic, fused multiply-add and conversions
      - ``fp_convert``, ``fp_rules``, ``fp_chain``, ``random_N``
@@ -2646,7 +2655,7 @@ in the Tests section or the paragraph after the table says otherwise.
    * - Clock gating and activity counters
      - ``gating_barrier``, ``power_barrier_activity``, ``counters_gated``,
        ``gating_test_enable``
-     - Gated flop bits at a barrier (95% on the large build), no enabled
+     - Gated flop bits at a barrier (95% on both builds), no enabled
        cycle counted while asleep, and ``i_test_en`` opening every gate of
        the block with the mesh idle and the gates shutting again once it
        falls

@@ -14,8 +14,8 @@ TOP_ERROR_SEEDS_small := 1
 
 # Each test group of the harness lists its cases here, one block per file of dv/harness
 TOP_TESTS_BASE := apb_registers tiles ordering traffic block_reset
-TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant gemm
-TOP_TESTS_KERNELS_LARGE := softmax_target gemm_target
+TOP_TESTS_KERNELS := softmax_random softmax_equal softmax_dominant softmax_target gemm
+TOP_TESTS_KERNELS_LARGE := gemm_target
 TOP_TESTS_POWER := qchannel_stop qchannel_deny_event qchannel_deny_error qchannel_power_request \
 	power_barrier power_barrier_activity wfi_doorbell wfi_interrupt wfi_bus_error power_store_error \
 	qchannel_fetch_enable power_remote qchannel_vector qchannel_barrier_dma qchannel_clusters barrier_dma_align \

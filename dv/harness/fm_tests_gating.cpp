@@ -318,9 +318,7 @@ std::string test_gating_barrier(Sim &sim, const Options &options) {
   const std::string result = format("gated=%.2f%% lowest=%.2f%% of %llu flop bits over %llu cycles", 100.0 * figure.mean,
                                     100.0 * figure.lowest, static_cast<unsigned long long>(figure.total_bits),
                                     static_cast<unsigned long long>(kWindowCycles));
-  // The target is held on the large build, whose cluster the specification describes. The
-  // small build's figure is reported only, because its always-on NI is a larger share.
-  if (!FM_SMALL && figure.mean < kGatedTarget) {
+  if (figure.mean < kGatedTarget) {
     throw TestFailure(format("%s, target %.0f%%", result.c_str(), 100.0 * kGatedTarget));
   }
   return result;

@@ -325,7 +325,7 @@ const RegisterTests registered({
      [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kEqual, false); }},
     {"softmax_dominant", false,
      [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kDominant, false); }},
-    {"softmax_target", true,
+    {"softmax_target", false,
      [](Sim &sim, const Options &options) { return test_softmax(sim, options, RowKind::kRandom, true); }},
     {"gemm", false, [](Sim &sim, const Options &options) { return test_gemm(sim, options, false); }},
     {"gemm_target", true, [](Sim &sim, const Options &options) { return test_gemm(sim, options, true); }},
