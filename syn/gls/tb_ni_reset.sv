@@ -39,6 +39,7 @@ module tb_ni_reset;
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_cluster_rst_n   (i_cluster_rst_n),
+      .i_test_en         (1'b0),
       .i_x               (2'd1),
       .i_y               (2'd1),
       .i_flit            (idle_flit),
