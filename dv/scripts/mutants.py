@@ -48,7 +48,7 @@ UNITS = {
     "link": (["rtl/mesh/fm_link"], "test-memtile"),
     "l2": (["rtl/memtile/fm_l2", "rtl/memtile/fm_packet_mux"], "test-memtile"),
     "axi": (["rtl/memtile/fm_axi_bridge"], "test-memtile"),
-    "common": (["rtl/common/fm_fifo", "rtl/common/fm_rr_arbiter"], "test-memtile"),
+    "common": (["rtl/common/fm_fifo", "rtl/common/fm_gated_fifo", "rtl/common/fm_rr_arbiter"], "test-memtile"),
     "cluster": (["rtl/cluster/fm_cluster_periph", "rtl/cluster/fm_cluster_demux"], f"test-top-{CONFIG}:traffic"),
     "apb": (["rtl/top/fm_apb_regs"], f"test-top-{CONFIG}:apb_registers"),
 }
