@@ -3201,6 +3201,10 @@ clock is gated.
 
 Every enable is forced on while any unit reset of the cluster is asserted,
 because the reset is synchronous, except while the cluster is stopped.
+Inside the always-on network interface, each entry of its receive buffers
+and of its serving queues is clocked only in the cycle in which it is
+written. These entries hold no reset value, so their gates are not forced
+on by a reset.
 
 When the last participant arrives at a barrier, the wait loads of the other
 participants complete two cycles later and each waiting core issues its next
