@@ -1106,3 +1106,60 @@ sum reduction was built.
      - ``make test-vector`` (the assertion, ``vfredsum.vs`` beside a
        stream of dot products)
      - passes
+
+The clock gates on the entries of the network interface's buffers, which
+bring the small build's cluster within the gating target, were given to a
+reviewer who had no part in them. The reviewer ran the gated FIFO against
+the ungated one on the same random traffic with the test enable toggling and
+resets in mid-operation, and found no functional fault. GR-1 to GR-4 are the
+faults that came out of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 30 20 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+     - Status
+   * - GR-1
+     - The netlist reset bench of the network interface leaves the new
+       test-enable input open, so in the check of a netlist every entry
+       gate latches an unknown enable, a mode that never occurs in the
+       cluster.
+     - minor
+     - The bench ties the test enable low, as the cluster does in function.
+     - ``make gls-units`` (``fm_ni``)
+     - fails in cycle 1 only, on ``o_busy``, ``o_outstanding`` and
+       ``o_reset_hold`` (README known issues)
+   * - GR-2
+     - The power section of the interface specification still called the
+       network interface always on, and said that a reset forces every
+       enable on, which the entry gates are not.
+     - minor
+     - The section states that each entry is clocked only when written and
+       that, holding no reset value, the entries are not forced on.
+     - none (document)
+     - done
+   * - GR-3
+     - ``fm_gated_fifo`` repeats the pointer, count and assertion logic of
+       ``fm_fifo``.
+     - minor
+     - None yet. A parameter and a test-enable port on ``fm_fifo`` would
+       serve both, but would change the port list of every FIFO instance,
+       and so the netlist of every unit.
+     - ``make test-memtile`` and the top-level tests, which run both FIFOs
+     - open (README known issues)
+   * - GR-4
+     - The gating table counts a synchronous read port that Yosys makes of
+       a FIFO's storage as flop bits of its own, 1,026 bits of the
+       network interface's FIFOs in the small build before the change. The
+       gated figures of both builds carry the same count in other, gated
+       domains.
+     - minor
+     - None yet. The count should take only the storage, and a read
+       register only where the RTL has one.
+     - ``make gating-bits``, top ``gating_barrier``
+     - open (README known issues); the target holds either way
