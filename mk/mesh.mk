@@ -6,7 +6,7 @@ MESH_VERILATOR := $(VERILATOR) $(VERILATOR_BINARY) --assert \
 	--x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style
 
 ROUTER_TB := dv/tb/router/tb_mesh_endpoint.sv dv/tb/router/tb_router.sv
-MEMTILE_TB := dv/tb/memtile/tb_axi_memory.sv dv/tb/memtile/tb_memtile.sv
+MEMTILE_TB := dv/tb/memtile/tb_axi_memory.sv dv/tb/memtile/tb_memtile.sv dv/tb/memtile/tb_ni_gate_watch.sv
 NI_RTL := rtl/cluster/fm_ni_requester.sv rtl/cluster/fm_ni_server.sv rtl/cluster/fm_ni.sv
 # The router's formal properties, bound into every router of the benches
 ROUTER_SVA := dv/formal/fm_router_sva.sv

@@ -723,6 +723,11 @@ module tb_memtile;
   int passed;
   int failed;
 
+  // Counted by the gate watch bound into every clock gate
+  int ni_gates = 0;
+  int ni_rx_gates = 0;
+  longint ni_gate_edges = 0;
+
   function automatic bit all_idle();
     return core_outstanding[0] == 0 && core_outstanding[1] == 0 && dma_outstanding == 0 &&
         !sba_busy && !dma_holding && !dma_in_data && core_directed[0].size() == 0 &&
@@ -892,6 +897,29 @@ module tb_memtile;
                  1'b1);
   endtask
 
+  // Every entry of the NI's receive buffers sits on a gate of its own, and an
+  // idle NI clocks none of its gated entries
+  task automatic ni_entry_gates();
+    longint edges_before;
+    longint edges_idle;
+    int errors_before;
+    errors_before = check_errors + axi_errors;
+    repeat (50) @(negedge clk);
+    edges_before = ni_gate_edges;
+    repeat (200) @(negedge clk);
+    edges_idle = ni_gate_edges - edges_before;
+    core_directed[0].push_back('{write: 1'b0, addr: L2_BASE + 32'h40, be: 4'hF, data: 32'h0});
+    repeat (300) @(negedge clk);
+    finish_phase($sformatf(
+                 "NI entry gates: %0d in the receive buffers, %0d in all, %0d edges while idle",
+                 ni_rx_gates,
+                 ni_gates,
+                 edges_idle
+                 ), errors_before,
+                 ni_rx_gates == fm_pkg::NUM_VCS * 4 && ni_gates > ni_rx_gates && edges_idle == 0 &&
+                 ni_gate_edges > edges_before + edges_idle);
+  endtask
+
   initial begin
     int seed;
     passed = 0;
@@ -918,6 +946,7 @@ module tb_memtile;
     repeat (20) @(negedge clk);
     rst_n = 1'b1;
 
+    ni_entry_gates();
     store_store_load(32'h8000_1000);
     store_store_load(L2_BASE + 32'h100);
     store_store_load(TCDM_BASE + 32'h200);
