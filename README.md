@@ -90,10 +90,12 @@ own figures. No wrong result, lost or duplicated transfer, or hang that the
 ports can reach is known. The measured results below give each target with
 its figure and make target.
 
-On this tree we ran `make ci` (through `.ci/run`), `make test-top-release`
-(both builds, seed 1), the synthesis of `fm_vector`, `fm_vfpu`, `fm_vfadd`
-and `fm_nlu`, the layouts of `fm_nlu` and `fm_vfpu` with the reset check of
-their routed netlists, and the mutants of the new rows. The floating-point rows of the results
+On this tree we ran `make ci` (through `.ci/run`), the synthesis of
+`fm_vector`, `fm_vfpu`, `fm_vfadd`, `fm_nlu`, `fm_core` and `fm_ni`, the
+layouts of `fm_nlu`, `fm_vfpu`, `fm_core` and `fm_ni` with the reset check
+of their routed netlists, `make gls-reduced`, and the mutants of the new
+rows. `make test-top-release` ran on an earlier state of this tree, before
+the core's parked-response fix and the network interface's entry gates. The floating-point rows of the results
 table, the softmax and GEMM targets, the gating at a barrier and the
 barrier release were measured on this tree. The other synthesis and layout
 rows come from the release 1.0 tree or earlier, and a row says so where
@@ -153,6 +155,24 @@ the RTL of its unit has changed since.
 
 Misses and checks that did not run:
 
+- The DMA does not move 16 bytes per cycle at the block's AXI port. With
+  DRAM answering 200 cycles after each address, `dma_port_rate` measures
+  12.44 bytes per cycle from DRAM to shared memory and 12.14 back on the
+  large build (13.16 and 12.29 on the small), a burst about every 20 to 21
+  cycles. Each link from a router into the network interface or the
+  memory tile carries 4 flits in 5 cycles on one VC, because the receive
+  buffer holds every flit for a cycle before its credit goes back, so a
+  17-flit burst takes 21.25 cycles. A one-cycle bubble per burst in the
+  AXI bridge's read responses and another in the DMA writer's start add to
+  it, and the head flit caps one link at 16/17 of the port's rate (15.06
+  bytes per cycle) in any case. `dma_port_rate` is listed in
+  `dv/tests/known_failures.txt` on both builds.
+- The small build's softmax row misses 256 cycles: 461 in the vector unit
+  alone and 564 at the top level. With two lanes the exponentials of 256
+  elements take 128 NLU cycles and the reciprocal multiplies another 128.
+  The vector bench's `softmax_target` check and the top-level
+  `softmax_target` on the small build are listed in
+  `dv/tests/known_failures.txt`.
 - `make ci` misses its aim of 30 minutes on two cores: 53 min 08 s on
   this tree, within the limit of 60 (35 min 19 s on the release tree).
 - The synthesis of `fm_cluster` and `fm_top` has not run with the
@@ -163,11 +183,12 @@ Misses and checks that did not run:
   before placement. The release layout of the lane (62,425 cells) already
   took 19.7 GB in detailed routing, so one layout of the larger lane may
   not fit the machine's 24 GiB. The floating-point unit is laid out as a
-  part of its own instead (`fm_vfpu`, which passes). The layouts of
-  `fm_core` and `fm_vseq`, whose decode changed, have not been rerun.
-- `make gls-top` and `make gls-reduced` ran on the release tree, not on
-  this one, and the routed-netlist reset check on this tree ran for the
-  layouts of this tree only (`fm_nlu` and `fm_vfpu`).
+  part of its own instead (`fm_vfpu`, which passes). The layout of
+  `fm_vseq`, whose decode changed, has not been rerun.
+- `make gls-top` ran on the release tree, not on this one. The
+  routed-netlist reset check on this tree ran for the layouts of this tree
+  only (`fm_nlu`, `fm_vfpu`, `fm_core` and `fm_ni`), and fails on `fm_ni`
+  (see the known issues).
 - The all-X reset check in Icarus has not run on the whole small build,
   which does not fit the machine (Icarus took 13 GB before it had read the
   netlist). It passes on the reduced whole block of `make gls-reduced`.
@@ -259,8 +280,8 @@ concerned. The targets are those of the specification.
 
 | Result | Target | Measured | Make target |
 |---|---|---|---|
-| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 229 cycles (small build: 461), on release 1.0 and on this tree | `make test-vector` |
-| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 of release 1.0 and on seed 1 of this tree (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564) | `make test-top` (`softmax_target`, `softmax_random`) |
+| Softmax, 256-element 16-bit row, first load to last store, vector unit alone | 256 cycles | 229 cycles (small build: 461, missed), on release 1.0 and on this tree | `make test-vector` |
+| Softmax, same row at the top level, second row of a pair (code warm in the L0, row already in shared memory), core 0 alone and then every core of cluster 0 on its own row at once | 256 cycles on every core | 250 cycles on every core in both cases, on seeds 1 to 5 of release 1.0 and on seed 1 of this tree (first row of a pair: 250 to 519 cycles, depending on the seed's instruction-cache refills; small build: 564, missed) | `make test-top` (`softmax_target`, `softmax_random`) |
 | Back-to-back `vdot4.vv` | 16 INT8 MAC per cycle | 16 MAC per cycle (small build: 8) | `make test-vector` |
 | 64 `vdot4.vv` beside LMUL 4 loads and stores | 16 INT8 MAC per cycle (128 cycles) | 128 cycles (small build: 128) | `make test-vector` |
 | `vadd.vv` or a reduction beside back-to-back `vdot4.vv`, requantize chained into `vmax.vx` | at most one cycle lost (design review R-5) | at most one cycle lost, max in cycles 9 to 24 of the requantize's 0 to 15 (small build: checked by the same bench run, figures not recorded) | `make test-vector` |
@@ -274,21 +295,23 @@ concerned. The targets are those of the specification.
 | 64x64x64 BF16 GEMM, same | none | 7.53 MAC per cycle per core, 94.1% of the BF16 peak of 8 (small build: 94.7%) | `make test-top` (`fp_gemm16`) |
 | Softmax of a 256-element FP32 row and of a BF16 row, first load to last store, every core of cluster 0 at once on warm code | reported in cycles | FP32 528 to 529 cycles, BF16 769 (small build: 904 and 1,293) | `make test-top` (`fp_softmax`) |
 | LayerNorm of a 256-element FP32 row, same | reported in cycles | 668 to 670 cycles (small build: 1,091 to 1,093) | `make test-top` (`fp_layernorm`) |
-| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 99.69% of 278,305 flop bits with the NI's buffer entries gated (small build: 99.33% of 99,711; before those gates 97.8% of 279,299 and 94.0% of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
+| Cluster flop bits gated, every core at a barrier, DMA idle | 95% | 99.69% of 278,305 flop bits with the NI's buffer entries gated (small build: 99.33% of 99,711; before those gates 97.8% of 279,299 and 94.0%, a miss, of 100,705; release 1.0: 97.2% of 222,451) | `make test-top` (`gating_barrier`) |
 | Last barrier arrival to first issue on every core | 8 cycles | 5 cycles (small build: 5), on this tree and on release 1.0 | `make test-top` (`barrier_release`) |
 | Local load to a dependent instruction, and independent loads, on one core | as the interface specification states: 5 cycles execute to execute, one load per cycle | 5 cycles, one load per cycle (small build: the same) | `make test-top` (`load_use`), `make test-core` (`load_use_rate`) |
 | Abstract debug command, DMI request to completion | at most 2 cycles (interface specification) | at most 2 cycles over 254 commands, every error reachable from the ports reached (small build: checked by the same test, figures not recorded) | `make test-top` (`debug_busy`) |
 | GELU error over [-8, 8] | 0.03 absolute | 0.0240 (BF16 results of `vfgelu.v`: 0.0284), both builds, whose NLU is the same | `make test-nlu-accuracy` |
 | Softmax error per probability | 2^-7 absolute | 9.0e-4 (one dominant element; BF16 results of `vfexp.vx` and `vfrecmul.vx`: 2.2e-3), both builds | `make test-nlu-accuracy` |
 | Inverse square root error | 2^-7 relative | 6.4e-5 (BF16 results of `vfrsqrt.v`: 3.9e-3, of `vfrsqrtmul.vx`: 3.9e-3), both builds | `make test-nlu-accuracy` |
-| DMA, DRAM to shared memory, 200-cycle network latency | 16 bytes per cycle | 16.0 (15.07 the other way; small build: not measured, the DMA bench has the large build's sizes) | `make test-dma` |
+| DMA alone, DRAM to shared memory, modelled network with a 200-cycle latency | 16 bytes per cycle | 16.0 (15.07 the other way; small build: not measured, the DMA bench has the large build's sizes) | `make test-dma` |
+| DMA at the block's AXI port, one descriptor each way, 32 KiB (small build: 12 KiB), DRAM answering 200 cycles after each address, in order, from the first AR to the last R beat and from the first AW to the last B, less one latency | 16 bytes per cycle | missed: 12.44 to shared memory and 12.14 back (11.57 and 11.30 over the whole window); small build: 13.16 and 12.29 (10.85 and 10.25); with a 1-cycle latency 13.48 and 12.05 (small build: 16.00 and 12.06) | `make test-top` (`dma_port_rate`) |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
 | `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed; one run covers both builds | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_memtile` |
-| `fm_core` before placement | no negative slack | 45,627 cells, worst +317.7 ps slow corner (from the boot address input to the fetch valid output), +942.4 ps fast corner; release 1.0 RTL, before the decode of the floating-point instructions; small build: not measured | `make synth SYN_TOP=fm_core` |
+| `fm_core` before placement | no negative slack | 46,261 cells, worst +437.1 ps slow corner (from the boot address input to the fetch address), +1007.3 ps fast corner; small build: not measured | `make synth SYN_TOP=fm_core` |
+| `fm_ni` before placement | no negative slack | 23,933 cells, worst +840.4 ps slow corner (a core request valid to a load-store ready output), the entry clock-gate enables +1447.4 ps, +1178.9 ps fast corner; small build: not measured | `make synth SYN_TOP=fm_ni` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 560,552 cells, worst +243.4 ps slow corner (the scoreboard), +1343.9 ps fast corner; the lanes +417.5 ps (release 1.0 RTL: 405,226 cells, +251.4 ps; small build: not measured) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
 | `fm_vfpu` before placement (one lane's floating-point unit) | no negative slack | 24,920 cells, worst +576.2 ps slow corner, +1324.6 ps fast corner (the same unit in the small build) | `make synth SYN_TOP=fm_vfpu` |
 | `fm_vfadd` before placement (the pipelined FP32 adder) | no negative slack | 2,508 cells, worst +1276.0 ps slow corner, +1655.7 ps fast corner (the same unit in the small build) | `make synth SYN_TOP=fm_vfadd` |
@@ -300,19 +323,19 @@ concerned. The targets are those of the specification.
 | `fm_apb_regs` layout (host registers) | same | 2,294 cells, 313 um2, setup +870.7 / +1201.1 ps, hold +65.7 / +52.4 ps, no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_apb_regs` |
 | `fm_router` layout | same | 29,155 cells, 6,417 um2, setup +467.0 / +1256.4 ps, hold +41.2 / +18.5 ps, no DRC violation, no hold buffer, with the separable switch allocation (the two layouts before it, with one arbiter over twenty input VCs per output, missed: neither detailed route finished; small build: not measured) | `make pnr PNR_TOP=fm_router` |
 | `fm_memtile` layout | same | 46,799 cells and 68 macros, 225,410 um2, setup +62.8 / +1069.7 ps, hold +100.4 / +45.7 ps, no DRC violation, 389 hold buffers (second attempt; the first made 1,601 hold buffers at clock tree synthesis and its detailed routing was stopped by hand; small build: not measured) | `make pnr PNR_TOP=fm_memtile` |
-| `fm_ni` layout (network interface) | same | 24,392 cells, 3,473 um2, setup +746.1 / +1137.0 ps, hold +66.9 / +44.2 ps, no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_ni` |
+| `fm_ni` layout (network interface) | same | 24,856 cells, 3,635 um2, setup +752.1 / +1172.8 ps (the slow corner's worst at an entry clock-gate enable), hold +88.3 / +46.0 ps, no DRC violation, no hold buffer, with the entry clock gates (small build: not measured) | `make pnr PNR_TOP=fm_ni` |
 | `fm_nlu` layout (part: the lane's NLU) | same | 14,546 cells, 1,834 um2, setup +91.8 / +1126.7 ps, hold +92.0 / +44.2 ps, no DRC violation, no hold buffer, with the floating-point path (release 1.0 RTL: 10,865 cells, setup +944.7 ps; the same unit in the small build) | `make pnr PNR_TOP=fm_nlu` |
 | `fm_vfpu` layout (part: one lane's floating-point unit) | same | 23,819 cells, 3,221 um2, setup +222.4 / +1188.1 ps, hold +100.2 / +46.9 ps, no DRC violation, no hold buffer (the same unit in the small build) | `make pnr PNR_TOP=fm_vfpu` |
 | `fm_vseq` layout (part: the vector sequencer) | same | 14,055 cells, 1,724 um2, setup +456.9 / +1011.1 ps, hold +78.2 / +47.6 ps, no DRC violation, no hold buffer (release 1.0 RTL, before the floating-point micro-ops; small build: not measured) | `make pnr PNR_TOP=fm_vseq` |
 | `fm_tcdm_bank` layout (part: one shared-memory bank and its crossbar slice) | same | 4,453 cells and 4 macros, 1,898 um2, setup +631.3 / +1118.1 ps, hold +69.4 / +8.0 ps, no DRC violation, 10 hold buffers (second attempt; the first, with a 5 ps hold margin, ended at -0.5 ps fast-corner hold into a macro's write-data pin; small build: not measured) | `make pnr PNR_TOP=fm_tcdm_bank` |
 | `fm_dma` layout | same | 44,007 cells and 4 macros, 7,384 um2, setup +298.9 / +1228.2 ps, hold +59.4 / +12.4 ps, no DRC violation, no hold buffer (the RTL with the status-read fix of the release; small build: not measured) | `make pnr PNR_TOP=fm_dma` |
-| `fm_core` layout | same | 43,780 cells, 5,994 um2, setup +36.5 / +832.9 ps, hold +63.2 / +48.3 ps, no DRC violation, no hold buffer (the RTL with the fixes of design review R-37 to R-39; release 1.0 RTL, before the decode of the floating-point instructions; small build: not measured) | `make pnr PNR_TOP=fm_core` |
+| `fm_core` layout | same | 44,344 cells, 6,061 um2, setup +96.8 / +876.4 ps, hold +75.4 / +47.5 ps, no DRC violation, no hold buffer (small build: not measured) | `make pnr PNR_TOP=fm_core` |
 | `fm_vlsu` layout (part: the vector load-store unit) | same | 53,095 cells, 7,447 um2, setup +384.8 / +1106.7 ps, hold +20.6 / +28.3 ps, no DRC violation, 11 hold buffers (small build: not measured) | `make pnr PNR_TOP=fm_vlsu` |
 | `fm_vlane` layout (part: one vector lane) | same | 62,425 cells, 7,730 um2, setup +431.8 / +1021.7 ps, hold +64.3 / +47.4 ps, no DRC violation, no hold buffer (release 1.0 RTL, without the floating-point unit and adder, which add about 27,000 cells before placement; the same unit in the small build) | `make pnr PNR_TOP=fm_vlane` |
 | `fm_icache` layout | same | 67,516 cells and 2 macros, 12,485 um2, setup +305.6 / +1310.5 ps, hold +47.6 / +6.6 ps, no DRC violation, 20 hold buffers (second attempt, with a 20 ps hold margin; the first, with 5 ps, missed fast-corner hold by 3.4 ps on three paths from the refill's install data register into a data macro's write-data pin; small build: not measured) | `make pnr PNR_TOP=fm_icache` |
 | Small-build netlist passes one top-level test | pass | `tiles` on seed 1 passes in 53,138 cycles on the release tree, as on the RTL (the netlist has 1,563,847 cells and took 18 min 20 s at 1.5 GB, and the model 12 minutes); the build converts seven repeated modules once each as hierarchical blocks (peak 4.8 GB on an earlier tree), and on an earlier tree it failed on a copy of the netlist with one cell changed; the large build's netlist has not run | `make gls-top` |
-| Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells), and neither has the whole large build | `make gls-reduced`, `make gls-reset` |
-| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_ni`, `fm_dma`, `fm_core`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu` and `fm_vfpu` (small build: not measured, apart from `fm_vlane`, `fm_nlu` and `fm_vfpu`, which are the same units in both builds) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
+| Whole-block netlist from an all-X start leaves reset with every control output known | pass | passes on the reduced whole block of `make gls-reduced` (one cluster of two cores with two lanes on one router, four 512-word shared-memory banks, 128 KiB of L2; 773,596 cells and 34 macros, synthesized in 17 min 28 s at 1.5 GB) in about 2 minutes of Icarus (7.2 GB on an earlier tree; its memory was not measured on the release tree). On this tree it passed again (synthesis and check 19 min 22 s, peak 8.7 GB). On an earlier tree it failed on a copy of that netlist whose memory-tile reset register takes a constant 1 (a deliberate test bug). The whole small build has not run: Icarus passed 13 GB while reading its netlist (about 1.5 million cells), and neither has the whole large build | `make gls-reduced`, `make gls-reset` |
+| Each unit's netlist from an all-X start leaves reset with every control output known | pass | the synthesized netlists of the 13 units of release 1.0 pass on that tree, and so do the routed netlists of `fm_router`, `fm_ebp`, `fm_apb_regs`, `fm_dma`, `fm_memtile`, `fm_icache`, `fm_vlane`, `fm_vseq`, `fm_vlsu` and `fm_tcdm_bank` of their layouts, and on this tree the routed netlists of `fm_nlu`, `fm_vfpu` and `fm_core`. The routed netlist of `fm_ni` with its entry gates fails in cycle 1 only (see the known issues) (small build: not measured, apart from `fm_vlane`, `fm_nlu` and `fm_vfpu`, which are the same units in both builds) | `make gls-reset GLS_TOP=<unit>`, `make gls-units` |
 | Formal proofs: Q-channel and clock-gate rule of `fm_power` at the real drain limit of 4096 cycles, router credits and packet order on gated four-flit buffers, the wait bound of the router's switch allocator, shared-memory order and data, barriers, the clock-gate model | all proven | 11 passed, 0 failed, one result for both builds | `make formal` |
 | RTL line and branch coverage over `make test`, every unit and in total | 90% | 99.0% of line points and 98.5% of branch points in total, every unit at 97.0% or more and 94.6% or more (the floating-point unit and its adder 97.0% and 96.8%) (exclusions and figures in `doc/verification.rst`), the runs of both builds merged | `make coverage` |
 | Test-plan cover points | every point hit | 233 of 233 checks met, with the floating-point unit's operand classes, ties and saturations, the runs of both builds merged | `make coverage` |
@@ -364,13 +387,13 @@ the range over every clock pin of the unit:
 |---|---|---|
 | `fm_ebp` | 158.8 to 199.3 ps | 81.8 to 103.9 ps |
 | `fm_apb_regs` | 117.8 to 135.5 ps | 59.2 to 71.1 ps |
-| `fm_ni` | 173.2 to 212.4 ps | 101.3 to 130.7 ps |
+| `fm_ni` | 227.6 to 304.5 ps | 128.0 to 173.6 ps |
 | `fm_nlu` | 125.4 to 149.0 ps | 71.5 to 87.8 ps |
 | `fm_vfpu` | 162.2 to 191.4 ps | 94.7 to 115.1 ps |
 | `fm_vseq` | 124.1 to 150.4 ps | 68.0 to 87.8 ps |
 | `fm_tcdm_bank` | 176.5 to 228.8 ps | 95.9 to 126.8 ps |
 | `fm_dma` | 248.8 to 296.6 ps | 146.5 to 185.9 ps |
-| `fm_core` | 229.9 to 264.2 ps | 140.0 to 163.2 ps |
+| `fm_core` | 228.8 to 268.1 ps | 139.4 to 165.4 ps |
 | `fm_router` | 317.6 to 433.7 ps | 167.1 to 224.1 ps |
 | `fm_vlsu` | 222.3 to 273.2 ps | 134.2 to 170.5 ps |
 | `fm_memtile` | 391.0 to 667.4 ps | 244.2 to 423.5 ps |
