@@ -229,12 +229,13 @@ first make. It prints when each stage finished and the CPU
 time of each stage, and ends with `ci: N passed, M failed`. `.ci/run`
 installs the packages it needs first, ccache among them.
 
-To keep `make ci` within an hour on two cores, 65 large-build runs of
+To keep `make ci` within an hour on two cores, 66 large-build runs of
 top-level tests are left to `make test-top-release`, which runs every
 top-level test on both builds and should pass before a release. They are
 the tests of logic that each cluster, core or hart has once (power and
 Q-channel control of one cluster, run control, abstract commands and
-counters of one hart, the block reset, the serial store path,
+counters of one hart, the block reset, the serial store path, blocking
+loads behind a vector instruction in write-back (`vector_wait_load`),
 `qchannel_barrier_dma`, the drain limit, the host interrupt's set and clear,
 the test enable of the clock gates and the register, address-map,
 protection, cache, barrier and NLU rule tests), every floating-point test
@@ -411,9 +412,31 @@ and the other twelve results are from their own layouts' trees.
 
 No wrong result, lost or duplicated transfer, or hang that the ports can
 reach is known. The items below are the limits of the design and of its
-checks that remain, each with its reason. Failing top-level tests and
-missed coverage checks would be listed in `dv/tests/known_failures.txt`,
-which is empty.
+checks that remain, each with its reason. Failing tests and missed
+coverage checks are listed in `dv/tests/known_failures.txt`, which holds
+the two misses above: `dma_port_rate` on both builds, and `softmax_target`
+on the small build, in the vector bench and at the top level.
+
+- `make gls-units` fails on the routed netlist of `fm_ni` with its entry
+  clock gates: `o_busy`, `o_outstanding` and `o_reset_hold` are unknown in
+  cycle 1, the first cycle after one reset edge, and known from cycle 2 on,
+  while the reset is still asserted. The synthesized netlist fails the
+  same way. They come from the requester's count of stale responses, whose
+  synthesized logic folds the reset into the count's carry logic, so a
+  four-state simulation from unknown flops needs a second edge. The RTL
+  resets the count in one edge, and the same bench passes on the netlist
+  of the interface before the entry gates. We have reasoned this, and not
+  proved that the netlist's next state under reset is zero for every
+  start state.
+- `fm_gated_fifo` repeats the pointer, count and assertion logic of
+  `fm_fifo` (design review GR-3). One FIFO with a parameter and a
+  test-enable port would serve both, at the cost of a port on every FIFO
+  instance of every unit.
+- The gating table counts a synchronous read port that Yosys makes of a
+  FIFO's storage as flop bits of its own (design review GR-4), in gated
+  domains too, so the gated figures carry about a thousand bits that are
+  not flops. The target holds either way (about 99.31% instead of 99.33%
+  on the small build, by the review's count).
 
 - The lane's FP32 significand product is built from 12-bit pieces: two
   12x12 products in its first stage and the sum of two in its second, 288
@@ -495,7 +518,7 @@ which is empty.
   paths added about 37 CPU-minutes: a larger top-level harness, the new
   benches and twelve mutant rows. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
-  as the run-time section of the verification document shows. 65
+  as the run-time section of the verification document shows. 66
   large-build test runs and the four mutants that only top-level tests
   kill are left to `make test-top-release` and `make mutants-release`. In
   the second make of `make ci` the top-level tests still run after the
