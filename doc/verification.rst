@@ -3203,6 +3203,16 @@ it on its first seed, where seven programs fail, among them
 ``core_directed/blocking_load_behind_serial`` and
 ``core_directed/blocking_load_behind_full_queue``.
 
+``M79`` to ``M83`` were drawn with ``--since`` from the lines that the
+clock gates on the network interface's buffer entries added, with the
+gated FIFO counted in the common unit. ``make test-memtile`` killed
+``M79`` to ``M82`` on their first run. ``M83`` builds the receive buffers
+without entry gates, which changes no transfer, and survived that run.
+The memory-tile bench now checks that each entry of the interface's
+receive buffers has a gate of its own (16 of the interface's 56 gates)
+and that no gated entry is clocked while the interface idles, which kills
+``M83``.
+
 Layout and netlist checks
 -------------------------
 
@@ -3337,12 +3347,12 @@ after clock tree synthesis and after global routing.
      - 391.0 to 667.4 ps, 244.2 to 423.5 ps
      - passes on the second attempt, no DRC violation, 389 hold buffers (2 h 19 min on six threads, detailed routing 1 h 45 min and 17.7 GB, 12,362 violations after its first pass). The first attempt made 1,601 hold buffers at clock tree synthesis and reached setup +149.0 ps and hold +47.8 ps at global route, 225,522 um², and its detailed routing was stopped by hand
    * - ``fm_ni``
-     - 24,392
-     - 3,473 um²
-     - +746.1 ps, +1137.0 ps
-     - +66.9 ps, +44.2 ps
-     - 173.2 to 212.4 ps, 101.3 to 130.7 ps
-     - passes, no DRC violation, no hold buffer (third run, detailed routing resumed from global routing: 43 min on five threads, 9.2 GB)
+     - 24,856
+     - 3,635 um²
+     - +752.1 ps, +1172.8 ps
+     - +88.3 ps, +46.0 ps
+     - 227.6 to 304.5 ps, 128.0 to 173.6 ps
+     - passes with the entry clock gates, no DRC violation, no hold buffer (36 min on five threads, detailed routing 26 min and 9.1 GB). The slow corner's worst setup is at an entry gate's enable. The layout before the gates gave 24,392 cells, setup +746.1 ps and +1137.0 ps, hold +66.9 ps and +44.2 ps
    * - ``fm_nlu``
      - 14,546
      - 1,834 um²
@@ -3383,12 +3393,12 @@ after clock tree synthesis and after global routing.
      - 248.8 to 296.6 ps, 146.5 to 185.9 ps
      - passes, no DRC violation, no hold buffer, on the release RTL (detailed routing about 36 min on four threads and 14.8 GB, 7,407 violations after its first pass). The layout before the status-read fix gave 44,182 cells, setup +121.7 ps and +1111.9 ps, hold +59.0 ps and +34.7 ps
    * - ``fm_core``
-     - 43,780
-     - 5,994 um²
-     - +36.5 ps, +832.9 ps
-     - +63.2 ps, +48.3 ps
-     - 229.9 to 264.2 ps, 140.0 to 163.2 ps
-     - passes, no DRC violation, no hold buffer (49 min on six threads, detailed routing 32 min and 15.6 GB), on the RTL with the fixes of design review R-37 to R-39. The layout before them gave 44,088 cells, setup +23.0 ps and +874.9 ps, hold +66.1 ps and +44.9 ps
+     - 44,344
+     - 6,061 um²
+     - +96.8 ps, +876.4 ps
+     - +75.4 ps, +47.5 ps
+     - 228.8 to 268.1 ps, 139.4 to 165.4 ps
+     - passes, no DRC violation, no hold buffer (65 min on five threads, detailed routing 47 min and 14.8 GB), on the RTL with the floating-point decode and the parked-response fix. The release layout gave 43,780 cells, setup +36.5 ps and +832.9 ps, hold +63.2 ps and +48.3 ps
    * - ``fm_vlsu``
      - 53,095
      - 7,447 um²
@@ -3669,6 +3679,14 @@ its second layout, and it passed again on the release tree. With the
 floating-point paths, the NLU's bench and the new bench of the lane FP unit
 (``syn/gls/tb_vfpu_reset.sv``) pass on the routed netlists of their layouts
 on the current tree, and on their synthesized netlists as the table says.
+The core's bench passes on the routed netlist of its layout on the current
+tree. The network interface's bench fails on both netlists with the entry
+clock gates: ``o_busy``, ``o_outstanding`` and ``o_reset_hold`` are unknown
+in cycle 1 and known from cycle 2. They come from the requester's count of
+stale responses, whose synthesized logic folds the reset into the count's
+carry chain, so Icarus needs a second reset edge to resolve it. The
+interface's netlist before the gates passes the same bench. The README
+lists this among the known issues.
 
 .. list-table:: Reset check of each unit
    :header-rows: 1
