@@ -3704,9 +3704,9 @@ lists this among the known issues.
      - pass, 7 s
      - pass, 6 s
    * - ``fm_core``
-     - 45,627
-     - pass
-     - pass, 9 s
+     - 46,261
+     - not run on the current tree (release RTL: pass)
+     - pass, 6 s
    * - ``fm_memtile``
      - 42,349 and 68 macros
      - pass, 6 s
@@ -3720,9 +3720,9 @@ lists this among the known issues.
      - pass, 1 s
      - pass, 1 s
    * - ``fm_ni``
-     - 23,909
-     - pass, 4 s
-     - pass, 5 s
+     - 23,933
+     - fail: three outputs unknown in cycle 1 (before the entry gates: pass)
+     - fail, the same (3 s)
    * - ``fm_apb_regs``
      - 2,064
      - pass, 1 s
