@@ -184,7 +184,10 @@ Misses and checks that did not run:
   took 19.7 GB in detailed routing, so one layout of the larger lane may
   not fit the machine's 24 GiB. The floating-point unit is laid out as a
   part of its own instead (`fm_vfpu`, which passes). The layout of
-  `fm_vseq`, whose decode changed, has not been rerun.
+  `fm_vseq`, whose decode changed, has not been rerun, nor that of
+  `fm_memtile`, whose only change ties the test enable of its receive
+  buffers low and whose synthesis gives the same cells and slack as
+  before.
 - `make gls-top` ran on the release tree, not on this one. The
   routed-netlist reset check on this tree ran for the layouts of this tree
   only (`fm_nlu`, `fm_vfpu`, `fm_core` and `fm_ni`), and fails on `fm_ni`
@@ -310,7 +313,7 @@ concerned. The targets are those of the specification.
 | `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed; one run covers both builds | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_router` |
-| `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_memtile` |
+| `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner, the same on this tree, whose only change to the tile ties the test enable of its receive buffers low (small build: not measured) | `make synth SYN_TOP=fm_memtile` |
 | `fm_core` before placement | no negative slack | 46,261 cells, worst +437.1 ps slow corner (from the boot address input to the fetch address), +1007.3 ps fast corner; small build: not measured | `make synth SYN_TOP=fm_core` |
 | `fm_ni` before placement | no negative slack | 23,933 cells, worst +840.4 ps slow corner (a core request valid to a load-store ready output), the entry clock-gate enables +1447.4 ps, +1178.9 ps fast corner; small build: not measured | `make synth SYN_TOP=fm_ni` |
 | `fm_vector` before placement, hierarchy kept | no negative slack | 560,552 cells, worst +243.4 ps slow corner (the scoreboard), +1343.9 ps fast corner; the lanes +417.5 ps (release 1.0 RTL: 405,226 cells, +251.4 ps; small build: not measured) | `make synth SYN_TOP=fm_vector SYN_HIERARCHICAL=1` |
