@@ -173,7 +173,7 @@ Misses and checks that did not run:
   The vector bench's `softmax_target` check and the top-level
   `softmax_target` on the small build are listed in
   `dv/tests/known_failures.txt`.
-- `make ci` misses its aim of 30 minutes on two cores: 53 min 08 s on
+- `make ci` misses its aim of 30 minutes on two cores: 45 min 49 s on
   this tree, within the limit of 60 (35 min 19 s on the release tree).
 - The synthesis of `fm_cluster` and `fm_top` has not run with the
   floating-point units. The vector unit with them passes before placement
@@ -310,7 +310,7 @@ concerned. The targets are those of the specification.
 | DMA at the block's AXI port, one descriptor each way, 32 KiB (small build: 12 KiB), DRAM answering 200 cycles after each address, in order, from the first AR to the last R beat and from the first AW to the last B, less one latency | 16 bytes per cycle | missed: 12.44 to shared memory and 12.14 back (11.57 and 11.30 over the whole window); small build: 13.16 and 12.29 (10.85 and 10.25); with a 1-cycle latency 13.48 and 12.05 (small build: 16.00 and 12.06) | `make test-top` (`dma_port_rate`) |
 | Router saturation throughput, one router, every input injecting on all four VCs whenever it holds a credit, destinations uniform over the outputs XY routing allows | none | 3.13 flits per cycle in total with the separable switch allocation, mean of seeds 1 to 3 (3.11 to 3.15), west and local outputs 0.81, north 0.61, south 0.63, east 0.27; 3.81 (3.80 to 3.83) with the earlier allocator of one arbiter over twenty input VCs per output | `make test-router` |
 | Router saturation throughput, same, with half of every input's packets to the local output | none | 2.00 flits per cycle in total with the separable switch allocation (1.97 to 2.03), local output 0.999; 2.00 (1.99 to 2.01) with the earlier allocator, local output 1.000 | `make test-router` |
-| `make ci` | 30 minutes on two cores, 60 at most | 53 min 08 s on this tree from a clean clone with an empty home and compiler cache, 105 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while another `.ci/run` used the machine's six other cores for its first 24 minutes); the first run on this tree, before the two changes of the run-time section, took 61 min 02 s and 118 CPU-minutes; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed; one run covers both builds | `taskset -c 0,1 make ci JOBS=2` |
+| `make ci` | 30 minutes on two cores, 60 at most | 45 min 49 s on this tree from a clean clone with an empty home and compiler cache, 91 CPU-minutes (`.ci/run` under `taskset -c 0,1`, while an unpinned `make` of the lint, elab and unit tests ran in another clone for its first 30 minutes); 53 min 08 s and 105 CPU-minutes on the tree before the core's parked-response fix and the interface's entry gates, and 61 min 02 s before the two changes of the run-time section; 35 min 19 s and 68 CPU-minutes on the release 1.0 tree; the aim is missed; one run covers both builds | `taskset -c 0,1 make ci JOBS=2` |
 | `fm_dma` before placement | no negative slack | 45,692 cells and 4 macros, worst +780.4 ps slow corner, +1412.4 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_dma` |
 | `fm_router` before placement | no negative slack | 25,992 cells, worst +929.8 ps slow corner, +1334.5 ps fast corner (small build: not measured) | `make synth SYN_TOP=fm_router` |
 | `fm_memtile` before placement | no negative slack | 42,417 cells and 68 macros, worst +1086.1 ps slow corner, +1368.1 ps fast corner, the same on this tree, whose only change to the tile ties the test enable of its receive buffers low (small build: not measured) | `make synth SYN_TOP=fm_memtile` |
@@ -515,9 +515,9 @@ on the small build, in the vector bench and at the top level.
   unit's clock, and the load-store unit is gated as a whole rather than per
   lane.
 - The shared-memory proofs keep three ports and two banks.
-- `make ci` misses its aim of 30 minutes on two cores (53 min 08 s and 105
+- `make ci` misses its aim of 30 minutes on two cores (45 min 49 s and 91
   CPU-minutes on this tree, 35 min 19 s on the release tree), although it
-  is within the limit of 60 with 7 minutes to spare. The floating-point
+  is within the limit of 60. The floating-point
   paths added about 37 CPU-minutes: a larger top-level harness, the new
   benches and twelve mutant rows. The two top-level harnesses and their
   tests, the unit models and the mutants' recompiles take most of the time,
