@@ -1854,6 +1854,13 @@ machine's other cores.
      - 35 min 19 s
      - 68.0 min
 
+On the current tree, ``.ci/run`` under ``taskset -c 0,1`` finished
+``make ci`` in 45 min 49 s and 90.8 CPU-minutes: elab and lint after 3 min
+46 s (2.9 and 2.0 CPU-minutes), formal after 8 min 55 s (2.7), and test,
+coverage and mutants after 45 min 43 s to 45 min 48 s (58.8, 0.1 and 24.3).
+An unpinned ``make`` of the lint, elab and unit tests in another checkout
+shared the machine for its first 30 minutes.
+
 The earlier run measured each recipe under a make ``SHELL`` wrapper, which
 also showed where the time of the test stage goes:
 
